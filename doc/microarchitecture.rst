@@ -1,0 +1,123 @@
+Hakea-RSP microarchitecture
+===========================
+
+The top ``hk_rsp`` holds eight units, the reset synchronizer and wiring. This
+note gives the contract at every internal boundary, so that each unit can be
+built and tested on its own. Types and constants are those of ``hk_pkg``.
+
+Queue to fetch
+--------------
+
+``hk_ctl`` drives ``req_valid_o`` while the queue is not empty and shows the
+head on ``req_o``. ``hk_snap`` pulses ``req_pop_i`` for one cycle, only while
+``req_valid_o`` is high, and the head advances in the next cycle.
+
+Tables
+------
+
+``hk_ctl`` issues one table access per APB transfer on ``tab_o``, a
+single-cycle ``valid`` with ``write``, ``sel``, the word index ``addr`` and
+``wdata``. Index ranges are checked in ``hk_ctl``, which never issues an
+access outside a table. ``hk_snap`` answers ``TAB_CAL`` and ``hk_spec``
+answers ``TAB_STEER``. A read returns its word on ``cal_rdata_o`` or
+``tab_rdata_o`` exactly ``HK_TAB_RD_LAT`` (2) cycles after the access, and
+the word is held until the next access. Accesses are refused in ``hk_ctl``
+while any request is queued or in flight, so they never meet the request
+path's own reads of the tables.
+
+Steering word ``a*M + i`` (angle ``a``, element ``i``) lives in bank
+``floor(a / C)`` at address ``(a mod C)*M + i``.
+
+Row hand-over
+-------------
+
+``hk_snap`` raises ``row_valid_o`` when a calibrated row is complete in a
+buffer and not yet taken, with its context on ``row_ctx_o``. ``hk_cov``
+pulses ``row_take_i`` to start on that row. From the next cycle ``win_o``
+shows row elements 0 to M-1. Each ``win_shift_i`` pulse moves the window by
+one element from the next cycle on, so after ``s`` pulses it shows elements
+``s`` to ``s+M-1``. ``row_done_i`` frees the buffer. ``hk_snap`` has two
+buffers, so one row can be fetched while the other is in use.
+
+Result credits
+--------------
+
+``hk_ctl`` holds ``HK_RESULT_SLOTS`` credits. ``credit_ok_o`` is high while
+at least one is free. ``hk_cov`` pulses ``credit_take_i`` in the cycle it
+starts a covariance, and ``hk_ctl`` returns the credit when the record's
+WLAST is accepted. ``hk_spec`` never presents a record without a credit
+behind it, so ``hk_ctl`` accepts ``res_valid_i`` unconditionally.
+
+Lanes
+-----
+
+``hk_cfma`` takes ``cov_op_i`` and ``chol_op_i``. At most one of the two has
+a valid operation on any lane in any cycle, which ``hk_cfma`` asserts, and
+the valid one issues. ``res_o`` shows every result six cycles after issue
+with its owner and destination. Each unit takes the results with its own
+owner tag.
+
+``hk_cov`` pulses ``lane_start_o`` (together with ``credit_take_o`` and
+``row_take_o``) in the first cycle of a covariance. It pulses
+``chol_start_o`` with ``chol_ctx_o`` exactly ``HK_COV_CYCLES +
+HK_FB_CYCLES`` cycles later, when the normalized matrix is in the store.
+``hk_chol`` pulses ``lanes_release_o`` exactly ``HK_CHOL_CYCLES +
+HK_SUB_ISSUE`` cycles after ``chol_start_i``, in the cycle after its last
+substitution issue, and ``hk_cov`` may issue again from that cycle on.
+``lane_left_o`` is loaded with ``HK_LANE_WORK`` in the cycle after
+``lane_start_i``, falls by one each cycle and is zero when idle. It reaches
+zero in the cycle after ``lanes_release_o``.
+
+Covariance store access
+-----------------------
+
+Between ``chol_start_o`` and ``lanes_release_i`` the store belongs to
+``hk_chol``. Bank ``l`` takes ``chol_store_i[l]``. A read with ``rd_en``
+returns ``chol_store_rdata_o[l]`` in the next cycle. A write with ``wr_en``
+takes effect at the clock edge, and a read in the same cycle of the same
+slot returns the old value.
+
+Steering reads
+--------------
+
+``hk_chol`` reads one address of every bank at once with ``steer_rd_en_o``
+and ``steer_rd_addr_o``. ``steer_rdata_i[l]`` holds bank ``l``'s word in
+the next cycle.
+
+Denominators and records
+------------------------
+
+``hk_chol`` presents the final denominators over ``C`` cycles. In each,
+``den_valid_o`` is high, ``den_chain_o`` is the chain ``c`` and
+``den_o[l]`` is ``d[l*C + c]``. ``den_last_o`` marks the last and
+``den_ctx_o`` is valid in all of them, with the pivot and lane flags of the
+request folded in. ``hk_spec`` pulses ``res_valid_o`` with the record
+exactly ``HK_SPEC_CYCLES`` cycles after ``den_last_i``.
+
+Special functions
+-----------------
+
+A request on ``chol_req_i`` or ``spec_req_i`` gives its result on ``res_o``
+with ``chol_res_valid_o`` or ``spec_res_valid_o`` exactly ``HK_SFU_LAT``
+cycles later. The two never issue in the same cycle, which ``hk_sfu``
+asserts. The solver issues only in cycles when neither does.
+
+Corrector solver
+----------------
+
+``hk_iqc`` pulses ``solve_start_o`` with ``solve_wlog_o`` when a window's
+sums are in its solver buffer, and keeps the buffer stable until
+``solve_done_i``. ``solve_sums_o`` shows the buffered sums of channel
+``solve_chan_i`` in the same cycle. ``hk_sfu`` raises ``solve_busy_o`` from
+the start to ``solve_done_o``, returns each channel's outcome with a
+``solve_valid_o`` pulse on ``solve_o``, and pulses ``solve_done_o`` once
+after all 16 channels. ``hk_iqc`` then makes the set pending.
+
+Register block and corrector
+----------------------------
+
+``hk_ctl`` drives ``iqc_cfg_o`` from its registers. ``hk_iqc`` reports
+single-cycle events on ``evt_o`` that ``hk_ctl`` turns into sticky status,
+interrupts and counters, the last reject reason of each channel on
+``reject_o``, and the active coefficients of channel ``coef_sel_i`` on
+``coef_o``.

@@ -1,0 +1,54 @@
+// One-read one-write register file wrapper, one cycle of read latency.
+module hk_ram_1r1w #(
+    parameter int unsigned WIDTH = 64,
+    parameter int unsigned DEPTH = 128,
+    localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic             clk_i,
+    input  logic             re_i,
+    input  logic [   AW-1:0] raddr_i,
+    output logic [WIDTH-1:0] rdata_o,
+    input  logic             we_i,
+    input  logic [   AW-1:0] waddr_i,
+    input  logic [WIDTH-1:0] wdata_i,
+    input  logic [WIDTH-1:0] wmask_i
+);
+
+`ifdef HK_SYNTH_MACROS
+  if (WIDTH * DEPTH > 4096) begin : g_macro
+    if (WIDTH == 64 && DEPTH == 128) begin : g_128x64
+      fakeregfile_128x64 u_macro (
+          .rclk     (clk_i),
+          .wclk     (clk_i),
+          .ren_in   (re_i),
+          .raddr_in (raddr_i),
+          .rdata_out(rdata_o),
+          .wen_in   (we_i),
+          .waddr_in (waddr_i),
+          .wdata_in (wdata_i),
+          .wmask_in (wmask_i)
+      );
+    end else begin : g_unsupported
+      $error("hk_ram_1r1w: no macro for %0dx%0d", DEPTH, WIDTH);
+    end
+  end else begin : g_flops
+`else
+  begin : g_flops
+`endif
+    logic [WIDTH-1:0] mem_q[DEPTH];
+    logic [WIDTH-1:0] rdata_q;
+
+    // A read of the address written in the same cycle returns the old word.
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        mem_q[waddr_i] <= (mem_q[waddr_i] & ~wmask_i) | (wdata_i & wmask_i);
+      end
+      if (re_i) begin
+        rdata_q <= mem_q[raddr_i];
+      end
+    end
+
+    assign rdata_o = rdata_q;
+  end
+
+endmodule
