@@ -1,0 +1,51 @@
+# Hakea-RSP build, check and test targets.
+SHELL     := /bin/bash
+BUILD     ?= build
+RTL_F     := rtl/hk_rsp.f
+TOP       := hk_rsp
+PYTHON    ?= python3
+export TMPDIR := /tmp
+
+.PHONY: all lint elab test vectors model synth mutants regs clean
+
+all: lint elab test
+
+# LINT
+lint:
+	$(PYTHON) scripts/gen_regs.py --check
+	verilator --lint-only -Wall rtl/lint_waivers.vlt -f $(RTL_F) --top-module $(TOP)
+	verilator --lint-only -Wall -DHK_PROOF_SIZE rtl/lint_waivers.vlt -f $(RTL_F) --top-module $(TOP)
+	slang --error-limit=50 -Weverything -Wno-unused -Wno-missing-top --top $(TOP) -f $(RTL_F)
+	slang --error-limit=50 -Weverything -Wno-unused -Wno-missing-top --top $(TOP) -DHK_PROOF_SIZE -f $(RTL_F)
+
+# ELABORATION CHECK
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/prod.log -s scripts/elab.ys
+	yosys -q -l $(BUILD)/elab/proof.log -p "read_slang -DSYNTHESIS -DHK_PROOF_SIZE -f $(RTL_F) --top $(TOP); script scripts/elab_checks.ys"
+
+# TESTS
+vectors:
+	mkdir -p $(BUILD)/vectors
+	bash scripts/gen_vectors.sh $(BUILD)/vectors
+
+test: vectors
+	BUILD=$(BUILD) bash scripts/run_tests.sh
+
+# MODEL PRECISION STUDY
+model:
+	$(PYTHON) dv/model/precision.py
+
+# SYNTHESIS AT PRODUCTION SIZE
+synth:
+	bash syn/run_synth.sh $(BUILD)/synth
+
+# MUTANTS
+mutants:
+	bash scripts/mutants.sh $(BUILD)/mutants
+
+regs:
+	$(PYTHON) scripts/gen_regs.py
+
+clean:
+	rm -rf $(BUILD)
