@@ -402,7 +402,8 @@ HK_SUB_LEN`` complex binary16 words, word ``a*M + i`` being element ``i`` of
 angle ``a``. Its contents are undefined after power-up and kept through
 reset. The host sets ``TAB_ADDR`` and then reads or writes ``TAB_DATA``
 repeatedly. An index outside the selected table gives PSLVERR without
-effect or advance.
+effect or advance. ``TAB_ADDR`` stays writable while requests are in flight,
+and only ``TAB_DATA`` accesses are refused then.
 
 Where requests meet
 -------------------

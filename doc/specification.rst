@@ -111,6 +111,7 @@ two products:
   is -0 only if all three terms are zeros of negative sign (a product's sign
   is the product of ``s`` and the factor signs). Every other exact zero is
   +0.
+* A nonzero exact sum that rounds to zero keeps its sign.
 * A rounded magnitude at or above ``2^128 * (1 - 2^-25)`` gives infinity.
 
 Status bits
@@ -128,7 +129,10 @@ units.
      - a product is zero times infinity, or the terms include infinities of
        opposite signs (NaN operands alone do not set it)
    * - overflow
-     - no term is infinite or NaN and the rounded result is infinite
+     - no term is infinite or NaN and the rounded result is infinite. Two
+       binary16 products are below ``2^33``, far under half an ulp of the
+       largest binary32 value, so no lane operation can set it. It is kept
+       so that the status format does not depend on the operand widths.
    * - nan
      - the result is NaN
 
@@ -256,7 +260,8 @@ These steps use a binary32 datapath in ``hk_cov``, not the lanes. With
    ``e = floor(log2(G))`` (for a subnormal ``G`` this is below -126).
    Otherwise ``e = 0`` and the request's ``scale_invalid`` flag is set.
 6. Loading floor ``Fl = RNE32(Ld * 2^-e)``. If ``Fl`` is not finite or is
-   below ``2^-126``, ``Fl = 2^-126`` (``0x00800000``).
+   below ``2^-28``, ``Fl = 2^-28`` (``0x31800000``). The lower limit keeps
+   the reciprocal square root of a clamped pivot within the binary16 range.
 7. Each mirror pair, ``(m,n)`` and ``(n',m')``, is one step that reads both
    raw elements and writes the same value ``v`` to both. Off the diagonal,
    per real part, ``v = ADD(R(m,n), R(n',m'), -(e+1))``. On the diagonal
@@ -274,11 +279,14 @@ Cholesky factorization
 ``hk_chol`` factors ``An = U^H U`` with ``U`` upper triangular, in place in
 the covariance store, for ``j`` from 0 to M-1:
 
-1. Pivot ``p = A(j,j).re``. If ``p > 0`` is false (zero, negative or NaN),
-   ``p = Fl`` and the ``pivot_clamp`` flag is set.
+1. Pivot ``p = A(j,j).re``. If ``p >= 2^-28`` is false (below that,
+   zero, negative or NaN), ``p = Fl`` and the ``pivot_clamp`` flag is set.
+   Every pivot used is then at least ``2^-28``, so ``r_j`` is at most
+   ``2^14`` and its binary16 parts are finite.
 2. ``r_j = RSQRT(p)``, ``rh_j = H(r_j)``,
-   ``rl_j = RNE16(r_j - F(rh_j))`` (the difference is exact). When
-   ``r_j`` is not finite, ``rl_j = +0``.
+   ``rl_j = RNE16(r_j - F(rh_j))``, where the difference is exact and an
+   exact zero difference gives +0. An infinite pivot gives ``r_j = +0`` and
+   both parts +0.
 3. Scale row ``j``, for every ``n > j``:
    ``U(j,n) = Hc(LOP_SCALE2(x = Hc(A(j,n)), y = (rh_j, rl_j), e = (-0, -0)))``.
 4. Trailing update, for every ``j < m <= n``:
@@ -412,7 +420,8 @@ package holds them, and each unit asserts that it keeps its own.
      - two diagonal passes and the mirror steps
    * - Cholesky
      - ``HK_CHOL_CYCLES``
-     - ``M`` columns of ``HK_CHOL_COL_CYCLES``
+     - ``M - 1`` columns of ``HK_CHOL_COL_CYCLES``, plus ``HK_SFU_LAT + 6``
+       for the first pivot and the last reciprocal root
    * - substitution
      - ``HK_SUB_CYCLES``
      - ``HK_SUB_STEPS * P_S`` issue cycles plus the lane latency
@@ -485,7 +494,8 @@ Stream output
 ~~~~~~~~~~~~~
 
 ``tdata`` holds ``yQ`` in bits 31:16 and ``yI`` in bits 15:0, and ``tuser``
-holds the channel in bits 3:0 and the chirp marker in bit 4. An offered beat
+holds the channel in bits 3:0 and the chirp marker in bit 4. The marker bit
+is 0 on samples of channels other than 0. An offered beat
 stays valid and stable until it is accepted. A sample that reaches the
 output stage while the previous beat is still held is discarded, counted and
 flagged. If the held beat is accepted in the same cycle, the new sample
@@ -534,7 +544,8 @@ and all integer arithmetic exact:
 The first failing check gives the reject reason. A rejected channel keeps
 its active values. When all 16 channels are solved the set becomes pending,
 with a mask of the accepted channels, and the last reason of every channel
-is readable. A set solved while another is pending replaces it and sets the
+is readable. A set with every channel rejected still becomes pending with an
+empty mask, and its swap is counted. A set solved while another is pending replaces it and sets the
 sticky overrun bit. The solver takes at most a few thousand cycles, far less
 than the shortest window of ``2^18`` cycles.
 
@@ -543,8 +554,9 @@ Coefficient swap
 
 The pending set moves to the active registers in the cycle in which a
 chirp-marked channel 0 sample is in the input register, so that sample and
-every later one use it. Only the channels in the mask change. Coefficients
-never change at any other time.
+every later one use it. Only the channels in the mask change. The swap
+happens whether or not correction is enabled. Coefficients never change at
+any other time.
 
 Reset
 -----

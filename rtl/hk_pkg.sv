@@ -41,7 +41,7 @@ package hk_pkg;
   localparam int unsigned HK_COV_PERIOD =
       (HK_ELEMS_PER_LANE > HK_LANE_LOOP) ? HK_ELEMS_PER_LANE : HK_LANE_LOOP;
   localparam int unsigned HK_SUB_PERIOD = (HK_CHAINS > HK_LANE_LOOP) ? HK_CHAINS : HK_LANE_LOOP;
-  localparam int unsigned HK_SFU_LAT = 16;
+  localparam int unsigned HK_SFU_LAT = 14;
 
   // ---------------------------------------------------------------------------
   // CYCLE BUDGET
@@ -49,15 +49,15 @@ package hk_pkg;
   // Every phase length below is static. The units assert that they keep them,
   // and the latency bound of the specification is built from them.
   localparam int unsigned HK_FETCH_LEAD = 192;
-  localparam int unsigned HK_CAL_CYCLES = 12;  // last R beat to row ready
+  localparam int unsigned HK_CAL_CYCLES = HK_ROW_LEN * 3 / 4 + 7;  // last R beat to row ready
   localparam int unsigned HK_COV_ISSUE = HK_SNAPSHOTS * HK_COV_PERIOD;
   localparam int unsigned HK_COV_CYCLES = HK_COV_ISSUE + HK_LANE_STAGES + 2;
-  localparam int unsigned HK_FB_CYCLES = 2 * HK_SUB_LEN + HK_MIRROR_STEPS + 24;
-  localparam int unsigned HK_CHOL_COL_CYCLES = 2 * HK_LANE_STAGES + HK_SFU_LAT + 8;
-  localparam int unsigned HK_CHOL_CYCLES = HK_SUB_LEN * HK_CHOL_COL_CYCLES;
+  localparam int unsigned HK_FB_CYCLES = 3 * HK_SUB_LEN + HK_SUB_LEN / 2 + HK_MIRROR_STEPS + 16;
+  localparam int unsigned HK_CHOL_COL_CYCLES = 2 * HK_LANE_STAGES + HK_SFU_LAT + 5;
+  localparam int unsigned HK_CHOL_CYCLES = (HK_SUB_LEN - 1) * HK_CHOL_COL_CYCLES + HK_SFU_LAT + 6;
   localparam int unsigned HK_SUB_ISSUE = HK_SUB_STEPS * HK_SUB_PERIOD;
   localparam int unsigned HK_SUB_CYCLES = HK_SUB_ISSUE + HK_LANE_STAGES + 2;
-  localparam int unsigned HK_SPEC_CYCLES = HK_CHAINS + HK_ANGLES / 2 + HK_SFU_LAT + 16;
+  localparam int unsigned HK_SPEC_CYCLES = HK_ANGLES / 2 + HK_SFU_LAT + 12;
   localparam int unsigned HK_WRITE_CYCLES = 8;
   // lane occupancy from covariance start to the last substitution issue
   localparam int unsigned HK_LANE_WORK = HK_COV_CYCLES + HK_FB_CYCLES + HK_CHOL_CYCLES +
@@ -133,7 +133,7 @@ package hk_pkg;
   localparam f16_t HK_F16_QNAN = 16'h7e00;
   localparam f32_t HK_F32_QNAN = 32'h7fc0_0000;
   localparam f32_t HK_F32_NEG_ZERO = 32'h8000_0000;
-  localparam f32_t HK_F32_MIN_NORMAL = 32'h0080_0000;
+  localparam f32_t HK_F32_FLOOR_MIN = 32'h3180_0000;  // 2^-28
   localparam f32_t HK_F32_TAN40 = 32'h3f56_cf3c;
 
   // ---------------------------------------------------------------------------
@@ -359,15 +359,38 @@ package hk_pkg;
     WR_RESP
   } wr_state_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [4:0] {
     SOLVE_IDLE,
-    SOLVE_MOMENTS,
-    SOLVE_CONVERT,
+    SOLVE_LOAD,
+    SOLVE_VAR_I,
+    SOLVE_VAR_Q,
+    SOLVE_COV,
+    SOLVE_CHECK,
+    SOLVE_CONV_I,
+    SOLVE_CONV_Q,
+    SOLVE_CONV_C,
+    SOLVE_PROD_VV,
+    SOLVE_PROD_CC,
+    SOLVE_ALIGN,
     SOLVE_DET,
+    SOLVE_ROUND_D,
     SOLVE_RSQRT,
-    SOLVE_COEF,
-    SOLVE_STORE
+    SOLVE_WAIT_R,
+    SOLVE_PROD_CIQ,
+    SOLVE_ROUND_CIQ,
+    SOLVE_PROD_CQQ,
+    SOLVE_ROUND_CQQ,
+    SOLVE_FIXED,
+    SOLVE_SATURATE,
+    SOLVE_EMIT,
+    SOLVE_DONE
   } solve_state_e;
+
+  typedef enum logic [1:0] {
+    RND_IDLE,
+    RND_NORMALIZE,
+    RND_PACK
+  } sfu_round_state_e;
 
   // ---------------------------------------------------------------------------
   // INDEX MAPS

@@ -1,0 +1,109 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it. They worked concrete cases through the plan and reported only faults
+they could show. A second reading of the plan added the corrector case at the
+end of the table. Every fault below was fixed in the plan before the RTL was
+written, and each row names the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 25 25
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Solver at W = 18 with a tone near full scale. The centered variances
+       are near 2^64, so their binary32 product overflows, D becomes
+       infinity, rsqrt(D) is zero and both coefficients become zero. Every
+       check passes and Q is forced to zero from the next chirp.
+     - high
+     - Moments are converted with exponents lowered by 2W, which is exact.
+       D and rsqrt(D) must be finite and positive or the channel is
+       rejected.
+     - ``sfu`` (W = 18 full-scale and nonfinite D cases), ``iqc_top``
+       (W = 18 with full-scale tones)
+   * - 2
+     - Two requests pushed back to back into an idle block fetch both rows
+       at once, and the second waits about 3,600 cycles in its buffer, so its
+       latency is about 7,300 cycles.
+     - high
+     - A fetch starts only when no other row is in flight or waiting and the
+       request on the lanes has at most ``HK_FETCH_LEAD`` cycles left.
+     - ``top_accept`` latency monitor over back-to-back and full-queue
+       pushes
+   * - 3
+     - At proof size an accumulator is revisited every 5 cycles and a
+       substitution step lasts 4, against a lane loop of 8 or 9, so stale
+       values are read.
+     - high
+     - Issue periods are the larger of the work per lane and the lane loop.
+       The latency bound uses the same periods.
+     - ``top_proof`` against the model at proof size
+   * - 4
+     - Forward-backward pass writes (0,1) before its mirror (14,15), which
+       then averages with an already averaged value.
+     - high
+     - Each mirror pair is one step that reads both raw values and writes
+       both, 72 steps.
+     - ``cov`` (asymmetric raw matrix), ``top_accept`` bit-exact records
+   * - 5
+     - With the ring full or WREADY low for two request times, the static lane
+       schedule finishes a third request while the second record is still
+       held, so a record is overwritten or dropped.
+     - high
+     - Result credits. A covariance starts only with a credit, which returns
+       at that record's WLAST.
+     - ``top_corners`` ring held full and WREADY held low under a full
+       queue, every tag once and in order
+   * - 6
+     - Splitting a multiplicand of a complex multiply-accumulate doubles the
+       substitution and breaks both cycle targets, while binary16
+       multiplicands may miss 0.5 dB.
+     - high
+     - The 500-trial precision run comes before the schedules are frozen. The
+       split is limited to the scale steps (``LOP_SCALE2``), which have a
+       free product slot.
+     - ``make model`` precision run, ``top_accept`` 500 trials through the
+       RTL
+   * - 7
+     - The host writes a row address, the block is reset, and the push word
+       then runs on a zero address with a reset ring base.
+     - medium
+     - A staged-address valid bit and a queue enable bit, both cleared by
+       reset. A push without them gets PSLVERR.
+     - ``top_corners`` reset between the push words and APB access in the
+       first cycle after reset
+   * - 8
+     - The stream sink lowers TREADY for one cycle and the offered beat is
+       replaced without a handshake.
+     - medium
+     - The output holds an unaccepted beat. Samples arriving meanwhile are
+       discarded, counted and flagged.
+     - ``iqc_top`` backpressure with the AXI4-Stream handshake assertion
+   * - 9
+     - The host changes W from 18 to 14 while the solver works on a W = 18
+       window, and the offsets come out 16 times too large.
+     - medium
+     - W is captured at window start and travels with the sums.
+     - ``iqc_top`` window size change mid-window and mid-solve
+   * - 10
+     - With four stages after the input register a sample reaches the
+       stream in cycle t+5.
+     - medium
+     - Four stages counting the input register, with the coefficient lookup
+       merged into DC subtraction.
+     - latency assertion in ``hk_iqc``, ``iqc_top`` latency check
+   * - 11
+     - An out-of-order channel only set a sticky bit, so a channel that lost
+       half its samples in a window was solved with N = 2^W. A balanced
+       channel then gets coefficients that pass every check and lower image
+       rejection to about 15 dB.
+     - high
+     - A sequence error discards the window for every channel and a new one
+       starts at the next channel 0 sample, also after reset.
+     - ``iqc_top`` channel out of order, ``iqc`` unit test
