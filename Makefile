@@ -42,7 +42,7 @@ synth:
 
 # MUTANTS
 mutants:
-	bash scripts/mutants.sh $(BUILD)/mutants
+	$(PYTHON) scripts/mutants.py run --work $(BUILD)/mutants
 
 regs:
 	$(PYTHON) scripts/gen_regs.py

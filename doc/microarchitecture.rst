@@ -87,9 +87,10 @@ the next cycle.
 Denominators and records
 ------------------------
 
-``hk_chol`` presents the final denominators over ``C`` cycles. In each,
-``den_valid_o`` is high, ``den_chain_o`` is the chain ``c`` and
-``den_o[l]`` is ``d[l*C + c]``. ``den_last_o`` marks the last and
+``hk_chol`` presents the final denominators over ``C`` consecutive cycles.
+In each, ``den_valid_o`` is high, ``den_chain_o`` is the chain ``c`` and
+``den_o[l]`` is ``d[l*C + c]``. ``den_last_o`` marks the last, exactly
+``HK_CHOL_CYCLES + HK_SUB_CYCLES`` cycles after ``chol_start_i``, and
 ``den_ctx_o`` is valid in all of them, with the pivot and lane flags of the
 request folded in. ``hk_spec`` pulses ``res_valid_o`` with the record
 exactly ``HK_SPEC_CYCLES`` cycles after ``den_last_i``.
@@ -111,7 +112,10 @@ sums are in its solver buffer, and keeps the buffer stable until
 ``solve_chan_i`` in the same cycle. ``hk_sfu`` raises ``solve_busy_o`` from
 the start to ``solve_done_o``, returns each channel's outcome with a
 ``solve_valid_o`` pulse on ``solve_o``, and pulses ``solve_done_o`` once
-after all 16 channels. ``hk_iqc`` then makes the set pending.
+after all 16 channels. ``hk_iqc`` then makes the set pending. The channels
+come in order 0 to 15, and a rejected channel carries zero coefficients
+beside its reason and offsets. ``solve_busy_o`` rises in the cycle after
+``solve_start_i`` and falls in the cycle after ``solve_done_o``.
 
 Register block and corrector
 ----------------------------

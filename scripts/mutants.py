@@ -1,0 +1,206 @@
+#!/usr/bin/env python3
+"""Draw the mutant table once, and run its rows against their tests."""
+import argparse
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+WAIVERS = ROOT / "dv/mutants/waivers.tsv"
+CI_UNITS = ROOT / "dv/mutants/ci_units.list"
+SEED = "hakea-rsp-mutants"
+MAX_WAIVED = 2
+
+# Fixed operator list, in the order they are tried on a line.
+OPERATORS = [
+    (" == ", " != "),
+    (" != ", " == "),
+    (" && ", " || "),
+    (" || ", " && "),
+    (" < ", " <= "),
+    (" > ", " >= "),
+    (" >= ", " > "),
+    (" + ", " - "),
+    (" - ", " + "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" & ", " | "),
+    (" | ", " & "),
+    ("!", ""),
+    ("~", ""),
+]
+CONTROL_WORDS = re.compile(
+    r"state|valid|ready|count|credit|pop|push|start|done|last|busy|pending|"
+    r"enable|_en|full|empty|ptr|phase|step|slot|issue|shift|release|owner|"
+    r"cycle|timer|left|take|window|frame|seq|swap|irq|wait|grant|sel")
+SKIP = re.compile(r"^\s*(//|`|import|localparam|parameter|input|output|module|"
+                  r"typedef|function|endfunction|end|begin|else\s*$)|HK_ASSERT|HK_PROVE|"
+                  r"HK_COVER|\$error|\$display")
+UNIT_TEST = {
+    "hk_cfma": "cfma",
+    "hk_sfu": "sfu",
+    "hk_iqc": "iqc",
+    "hk_ctl": "ctl",
+    "hk_snap": "snap",
+    "hk_cov": "cov",
+    "hk_chol": "chol",
+    "hk_spec": "spec",
+}
+
+
+def unit_of(path):
+    stem = Path(path).stem
+    for unit in sorted(UNIT_TEST, key=len, reverse=True):
+        if stem == unit or stem.startswith(unit + "_"):
+            return unit
+    return None
+
+
+def candidates():
+    rows = []
+    files = [line.strip() for line in (ROOT / "rtl/hk_rsp.f").read_text().splitlines()]
+    for rel in files:
+        if not rel.endswith(".sv") or unit_of(rel) is None:
+            continue
+        for number, text in enumerate((ROOT / rel).read_text().splitlines(), 1):
+            code = text.split("//")[0]
+            if not code.strip() or SKIP.search(code):
+                continue
+            ops = [op for op in OPERATORS if op[0] in code]
+            if not ops:
+                continue
+            kind = "control" if CONTROL_WORDS.search(code) else "data"
+            rows.append((rel, number, kind, code.rstrip(), ops))
+    return rows
+
+
+def draw(count):
+    if TABLE.exists():
+        print(f"mutants: {TABLE} exists; later draws only add rows, use --add")
+        return 1
+    return add(count, first_id=1)
+
+
+def deterministic_shuffle(rows):
+    return sorted(rows, key=lambda r: hashlib.sha256(f"{SEED}:{r[0]}:{r[1]}".encode()).hexdigest())
+
+
+def add(count, first_id=None):
+    existing = read_table()
+    taken = {(row["file"], row["line"]) for row in existing}
+    pool = [row for row in candidates() if (row[0], str(row[1])) not in taken]
+    if first_id is None:
+        first_id = max([int(row["id"]) for row in existing] + [0]) + 1
+    chosen = []
+    for kind in ("control", "data"):
+        picked = [row for row in deterministic_shuffle(pool) if row[2] == kind][: count // 2]
+        chosen += picked
+    lines = []
+    for offset, (rel, number, kind, code, ops) in enumerate(chosen):
+        digest = int(hashlib.sha256(f"{SEED}:{rel}:{number}:op".encode()).hexdigest(), 16)
+        old, new = ops[digest % len(ops)]
+        old_text = code.strip()
+        new_text = old_text.replace(old, new, 1)
+        test = UNIT_TEST[unit_of(rel)]
+        lines.append(f"{first_id + offset}\t{rel}\t{number}\t{kind}\t{old_text}\t{new_text}\t{test}")
+    header = "id\tfile\tline\tkind\told\tnew\ttest\n"
+    body = TABLE.read_text() if TABLE.exists() else header
+    TABLE.write_text(body + "\n".join(lines) + "\n")
+    print(f"mutants: {len(lines)} rows written to {TABLE.relative_to(ROOT)}")
+    return 0
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    text = TABLE.read_text().splitlines()
+    keys = text[0].split("\t")
+    return [dict(zip(keys, line.split("\t"))) for line in text[1:] if line.strip()]
+
+
+def run_one(row, work):
+    target = work / f"m{row['id']}"
+    if target.exists():
+        shutil.rmtree(target)
+    shutil.copytree(ROOT, target / "src", ignore=shutil.ignore_patterns(".git", "build"))
+    path = target / "src" / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        return row, "line gone"
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    path.write_text("".join(lines))
+    vectors = ROOT / "build/vectors"
+    if vectors.exists():
+        (target / "src/build").mkdir(exist_ok=True)
+        os.symlink(vectors, target / "src/build/vectors")
+    result = subprocess.run(
+        ["bash", "scripts/run_test.sh", row["test"], str(target / "build")],
+        cwd=target / "src", capture_output=True, text=True, timeout=1800)
+    log = result.stdout + result.stderr
+    if "FAIL (build)" in log:
+        return row, "does not build"
+    return row, "killed" if result.returncode != 0 else "survived"
+
+
+def run(work, jobs, all_rows):
+    rows = read_table()
+    if not rows:
+        print("mutants: no table")
+        print("0 passed, 1 failed")
+        return 1
+    units = set()
+    if CI_UNITS.exists():
+        units = {u.strip() for u in CI_UNITS.read_text().splitlines() if u.strip() and not u.startswith("#")}
+    selected = [row for row in rows if all_rows or row["test"] in units]
+    waived = {}
+    if WAIVERS.exists():
+        for line in WAIVERS.read_text().splitlines()[1:]:
+            if line.strip():
+                key, reason = line.split("\t", 1)
+                waived[key] = reason
+    if len(waived) > MAX_WAIVED:
+        print(f"mutants: {len(waived)} waivers, at most {MAX_WAIVED} allowed")
+        return 1
+    work.mkdir(parents=True, exist_ok=True)
+    bad = 0
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, outcome in pool.map(lambda r: run_one(r, work), selected):
+            note = ""
+            if outcome != "killed":
+                if row["id"] in waived:
+                    note = f" (waived: {waived[row['id']]})"
+                else:
+                    bad += 1
+            print(f"MUTANT {row['id']:>3} {row['test']:<6} {row['file']}:{row['line']} {outcome}{note}")
+    print(f"mutants: {len(selected)} run of {len(rows)} rows, {bad} not killed and not waived")
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("command", choices=["draw", "add", "run", "list"])
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--work", default=str(ROOT / "build/mutants"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--all", action="store_true", help="run every row, not only CI units")
+    args = parser.parse_args()
+    if args.command == "draw":
+        return draw(args.count)
+    if args.command == "add":
+        return add(args.count)
+    if args.command == "list":
+        for rel, number, kind, code, _ in candidates():
+            print(f"{kind}\t{rel}:{number}\t{code.strip()}")
+        return 0
+    return run(Path(args.work), args.jobs, args.all)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
