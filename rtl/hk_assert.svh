@@ -2,9 +2,18 @@
 `ifndef HK_ASSERT_SVH
 `define HK_ASSERT_SVH
 
-// Concurrent assertion on clk_i, disabled while rst_ni is low. Simulation
-// and formal runs see it, synthesis and the elaboration check do not.
-`ifndef SYNTHESIS
+// Concurrent assertions on clk_i, disabled while rst_ni is low. Simulation
+// sees them. Synthesis, the elaboration check and formal runs do not,
+// because the formal front end takes only one-expression properties.
+`ifdef HK_FORMAL
+`define HK_ASSERT(label, prop)
+`define HK_ASSERT_CLK(label, clk, rst_n, prop)
+`define HK_COVER(label, prop)
+`elsif SYNTHESIS
+`define HK_ASSERT(label, prop)
+`define HK_ASSERT_CLK(label, clk, rst_n, prop)
+`define HK_COVER(label, prop)
+`else
 `define HK_ASSERT(label, prop) \
   label: assert property (@(posedge clk_i) disable iff (!rst_ni) (prop)) \
     else $error("assertion %s failed in %m", `"label`");
@@ -13,19 +22,18 @@
     else $error("assertion %s failed in %m", `"label`");
 `define HK_COVER(label, prop) \
   label: cover property (@(posedge clk_i) disable iff (!rst_ni) (prop));
-`else
-`define HK_ASSERT(label, prop)
-`define HK_ASSERT_CLK(label, clk, rst_n, prop)
-`define HK_COVER(label, prop)
 `endif
 
-// One-expression form that the formal front end accepts. Under HK_FORMAL it
-// is the proof obligation, in simulation it runs as a plain assertion.
-`ifndef SYNTHESIS
+// One-expression form for the SymbiYosys proofs. Formal runs and
+// simulation check it, synthesis drops it.
+`ifdef HK_FORMAL
 `define HK_PROVE(label, expr) \
   label: assert property (@(posedge clk_i) (!rst_ni || (expr)));
-`else
+`elsif SYNTHESIS
 `define HK_PROVE(label, expr)
+`else
+`define HK_PROVE(label, expr) \
+  label: assert property (@(posedge clk_i) (!rst_ni || (expr)));
 `endif
 
 `endif

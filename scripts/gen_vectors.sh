@@ -3,3 +3,6 @@
 set -euo pipefail
 out="$1"
 mkdir -p "$out"
+
+# UNIT VECTORS
+python3 dv/tb/gen_cfma_vectors.py --out "$out/cfma"

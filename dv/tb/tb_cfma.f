@@ -1,0 +1,7 @@
++incdir+rtl
+rtl/hk_pkg.sv
+rtl/hk_cfma_lzc.sv
+rtl/hk_cfma_real.sv
+rtl/hk_cfma_lane.sv
+rtl/hk_cfma.sv
+dv/tb/tb_cfma.sv
