@@ -11,6 +11,8 @@ Queue to fetch
 ``hk_ctl`` drives ``req_valid_o`` while the queue is not empty and shows the
 head on ``req_o``. ``hk_snap`` pulses ``req_pop_i`` for one cycle, only while
 ``req_valid_o`` is high, and the head advances in the next cycle.
+``hk_snap`` pops in the first cycle in which its fetch gate is open, except
+in the first cycle after reset.
 
 Tables
 ------
@@ -39,6 +41,16 @@ one element from the next cycle on, so after ``s`` pulses it shows elements
 ``s`` to ``s+M-1``. ``row_done_i`` frees the buffer. ``hk_snap`` has two
 buffers, so one row can be fetched while the other is in use.
 
+Beats are written raw into the buffer, and the elements are calibrated in
+order, one per cycle, as soon as their beat is there. The multiplier sums
+both exact products on one 2^-48 grid in 81 bits before its single rounding,
+and an element is back in the buffer six cycles after it issues. When the
+beats arrive back to back, the last element issues ``HK_ROW_LEN -
+HK_ROW_BEATS + 1`` cycles after the R beat with RLAST of the last burst. A
+fixed drain covers that case for every row, so ``row_valid_o`` rises exactly
+``HK_CAL_CYCLES = 3*HK_ROW_LEN/4 + 7`` cycles after that beat (43 at
+production size, 13 at proof size), whatever the beat timing.
+
 Result credits
 --------------
 
@@ -57,13 +69,48 @@ the valid one issues. ``res_o`` shows every result six cycles after issue
 with its owner and destination. Each unit takes the results with its own
 owner tag.
 
+A lane is an operand crossbar in front of two real units (``hk_cfma_real``).
+Every operand class takes the same path, and the stages below hold at most
+one wide carry chain each. Only the valid bits are reset.
+
+.. list-table:: Real unit stages
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - crossbar, operand classes, two 11 x 11 significand products
+   * - 2
+     - both products shifted to one 2^-48 grid and summed exactly in 81 bits,
+       addend shifted into the sum window in parallel
+   * - 3
+     - product sum plus addend in a 134-bit window (2^-75 to 2^58)
+   * - 4
+     - leading-zero count
+   * - 5
+     - normalization shift, round and sticky bits
+   * - 6
+     - round to nearest even, special results
+
+The lowest window bit is a sticky bit for addend bits below 2^-74. It is set
+only when the product sum is at least 2^-48, so the result is then at least
+2^-49 and its rounding point lies well above the sticky bit. An addend of
+2^58 or more (exponent field 185 and up) is placed as if its exponent were
+184, and the product sum, which is below a quarter ulp of such an addend,
+shrinks to a sticky bit. A product sum of exactly zero bypasses the window
+and returns the addend, which is the only way to get a subnormal result.
+Finite terms never overflow, because the products stay below 2^33, far under
+half an ulp of the largest addend.
+
 ``hk_cov`` pulses ``lane_start_o`` (together with ``credit_take_o`` and
 ``row_take_o``) in the first cycle of a covariance. It pulses
 ``chol_start_o`` with ``chol_ctx_o`` exactly ``HK_COV_CYCLES +
 HK_FB_CYCLES`` cycles later, when the normalized matrix is in the store.
 ``hk_chol`` pulses ``lanes_release_o`` exactly ``HK_CHOL_CYCLES +
-HK_SUB_ISSUE`` cycles after ``chol_start_i``, in the cycle after its last
-substitution issue, and ``hk_cov`` may issue again from that cycle on.
+HK_SUB_ISSUE`` cycles after ``chol_start_i``, in the cycle after the last
+step period of its substitution, and ``hk_cov`` may issue again from that
+cycle on. At production size that period ends with the last issue, and at
+proof size with ``P_S - C`` idle cycles.
 ``lane_left_o`` is loaded with ``HK_LANE_WORK`` in the cycle after
 ``lane_start_i``, falls by one each cycle and is zero when idle. It reaches
 zero in the cycle after ``lanes_release_o``.

@@ -6,3 +6,4 @@ mkdir -p "$out"
 
 # UNIT VECTORS
 python3 dv/tb/gen_cfma_vectors.py --out "$out/cfma"
+python3 dv/tb/gen_chol_vectors.py --out "$out/chol"

@@ -1,0 +1,17 @@
++incdir+rtl
+rtl/hk_pkg.sv
+rtl/hk_ram_1r1w.sv
+rtl/hk_cfma_lzc.sv
+rtl/hk_cfma_real.sv
+rtl/hk_cfma_lane.sv
+rtl/hk_cfma.sv
+rtl/hk_sfu_recip.sv
+rtl/hk_sfu_mul.sv
+rtl/hk_sfu_round.sv
+rtl/hk_sfu_solver.sv
+rtl/hk_sfu.sv
+rtl/hk_chol_factor.sv
+rtl/hk_chol_chains.sv
+rtl/hk_chol_subst.sv
+rtl/hk_chol.sv
+dv/tb/tb_chol.sv

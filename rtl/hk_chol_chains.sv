@@ -1,0 +1,218 @@
+// Angle chains of one lane: z file, accumulator ring and denominators.
+module hk_chol_chains
+  import hk_pkg::*;
+#(
+    localparam int unsigned Z_DEPTH = HK_CHAINS * HK_SUB_LEN / 2,
+    localparam int unsigned Z_AW = (Z_DEPTH > 1) ? $clog2(Z_DEPTH) : 1
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    // READ STAGE
+    input  logic                       z_re_i,
+    input  logic      [      Z_AW-1:0] z_raddr_i,
+    // BUILD STAGE
+    input  logic                       build_valid_i,
+    input  lane_opc_e                  build_opc_i,
+    input  logic                       build_first_i,
+    input  logic                       build_row_zero_i,
+    input  logic      [HK_CHAIN_W-1:0] build_chain_i,
+    input  logic                       z_rhigh_i,
+    input  logic      [      Z_AW-1:0] z_waddr_i,
+    input  logic                       z_whigh_i,
+    input  cf16_t                      y_i,
+    input  cf16_t                      steer_i,
+    // LANE
+    output lane_op_t                   op_o,
+    // the status bits are gathered for the whole request in hk_chol
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lane_res_t                  res_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // DENOMINATORS
+    input  logic                       den_load_i,
+    input  logic      [HK_CHAIN_W-1:0] den_chain_i,
+    output f32_t                       den_o
+);
+
+  `include "hk_assert.svh"
+
+  localparam int unsigned C = HK_CHAINS;
+  localparam int unsigned RING = HK_SUB_PERIOD - HK_LANE_STAGES - 1;
+  localparam logic [1:0] DEST_ACC = 2'd2;
+  localparam logic [1:0] DEST_DEN = 2'd3;
+  localparam int unsigned DEST_INDEX_W = HK_DEST_W - 2;
+  localparam cf32_t NEG_ZERO_PAIR = '{im: HK_F32_NEG_ZERO, re: HK_F32_NEG_ZERO};
+
+  // A result comes back six cycles after issue and its chain builds the next
+  // step one period minus one cycle after issue, so the ring is the rest.
+  if (RING < 1) begin : g_ring_check
+    $error("hk_chol_chains: step period too short for the lane loop");
+  end
+
+  // ---------------------------------------------------------------------------
+  // ACCUMULATOR RING
+  // ---------------------------------------------------------------------------
+  cf32_t [RING-1:0] ring_q;
+  cf32_t            ring_out;
+
+  always_ff @(posedge clk_i) begin
+    ring_q[0] <= res_i.value;
+    for (int unsigned stage = 1; stage < RING; stage++) begin
+      ring_q[stage] <= ring_q[stage-1];
+    end
+  end
+
+  assign ring_out = ring_q[RING-1];
+
+  // ---------------------------------------------------------------------------
+  // Z FILE
+  // ---------------------------------------------------------------------------
+  logic  [63:0] z_rdata;
+  logic         z_we;
+  logic  [63:0] z_wmask;
+  cf16_t        z_value;
+  cf16_t        acc_half;
+
+  assign acc_half = hk_cf32_to_cf16(ring_out);
+  assign z_value  = z_rhigh_i ? z_rdata[63:32] : z_rdata[31:0];
+  assign z_we     = build_valid_i && build_opc_i == LOP_SQMAG;
+  assign z_wmask  = z_whigh_i ? {{32{1'b1}}, 32'h0} : {32'h0, {32{1'b1}}};
+
+  hk_ram_1r1w #(
+      .WIDTH(64),
+      .DEPTH(Z_DEPTH)
+  ) u_zfile (
+      .clk_i  (clk_i),
+      .re_i   (z_re_i),
+      .raddr_i(z_raddr_i),
+      .rdata_o(z_rdata),
+      .we_i   (z_we),
+      .waddr_i(z_waddr_i),
+      .wdata_i({acc_half, acc_half}),
+      .wmask_i(z_wmask)
+  );
+
+  // ---------------------------------------------------------------------------
+  // DENOMINATORS
+  // ---------------------------------------------------------------------------
+  f32_t [C-1:0] den_q;
+  f32_t         den_out_q;
+  logic         den_back;
+
+  assign den_back = res_i.valid && res_i.owner == OWN_CHOL &&
+      res_i.dest[HK_DEST_W-1-:2] == DEST_DEN;
+
+  always_ff @(posedge clk_i) begin
+    if (den_back) begin
+      den_q[HK_CHAIN_W'(res_i.dest[DEST_INDEX_W-1:0])] <= res_i.value.re;
+    end
+    if (den_load_i) begin
+      den_out_q <= den_q[den_chain_i];
+    end
+  end
+
+  assign den_o = den_out_q;
+
+  // ---------------------------------------------------------------------------
+  // OPERATION
+  // ---------------------------------------------------------------------------
+  // Hc(F(w)) is w itself except that a NaN becomes the canonical one
+  function automatic f16_t canonical_f16(input f16_t value);
+    return (value[14:10] == 5'h1f && value[9:0] != '0) ? HK_F16_QNAN : value;
+  endfunction
+
+  lane_op_t op_d;
+  lane_op_t op_q;
+  cf16_t    steer_half;
+
+  assign steer_half = '{im: canonical_f16(steer_i.im), re: canonical_f16(steer_i.re)};
+
+  always_comb begin
+    op_d = '0;
+    if (build_valid_i) begin
+      op_d.valid = 1'b1;
+      op_d.owner = OWN_CHOL;
+      op_d.opc   = build_opc_i;
+      op_d.dest  = {DEST_ACC, DEST_INDEX_W'(build_chain_i)};
+      if (build_opc_i == LOP_NMACC) begin
+        op_d.x = z_value;
+        op_d.y = y_i;
+        op_d.e = build_first_i ? hk_cf16_to_cf32(steer_i) : ring_out;
+      end else if (build_opc_i == LOP_SCALE2) begin
+        op_d.x = build_first_i ? steer_half : acc_half;
+        op_d.y = y_i;
+        op_d.e = NEG_ZERO_PAIR;
+      end else begin
+        op_d.dest = {DEST_DEN, DEST_INDEX_W'(build_chain_i)};
+        op_d.x    = acc_half;
+        op_d.e.re = build_row_zero_i ? 32'h0 : den_q[build_chain_i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_q <= '0;
+    end else begin
+      op_q <= op_d;
+    end
+  end
+
+  assign op_o = op_q;
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `HK_ASSERT(KnownStep, build_valid_i |-> build_opc_i inside {LOP_NMACC, LOP_SCALE2, LOP_SQMAG})
+  `HK_ASSERT(DenChainInRange, den_back |-> res_i.dest[DEST_INDEX_W-1:0] < DEST_INDEX_W'(C))
+
+`ifndef SYNTHESIS
+  // Ghost tag of the ring: the chain and kind of the result each entry holds.
+  // A step that continues a chain must find that chain's own previous result.
+  typedef struct packed {
+    logic valid;
+    logic den;
+    logic [HK_CHAIN_W-1:0] chain;
+  } ghost_tag_t;
+
+  ghost_tag_t [RING-1:0] ghost_ring_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ghost_ring_q <= '0;
+    end else begin
+      ghost_ring_q[0].valid <= res_i.valid && res_i.owner == OWN_CHOL &&
+          res_i.dest[HK_DEST_W-1] == 1'b1;
+      ghost_ring_q[0].den <= res_i.dest[HK_DEST_W-2];
+      ghost_ring_q[0].chain <= HK_CHAIN_W'(res_i.dest[DEST_INDEX_W-1:0]);
+      for (int unsigned stage = 1; stage < RING; stage++) begin
+        ghost_ring_q[stage] <= ghost_ring_q[stage-1];
+      end
+    end
+  end
+
+  // Every chain must have all its magnitude steps back before its
+  // denominator leaves.
+  logic [C-1:0][HK_IDX_W:0] ghost_den_steps_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ghost_den_steps_q <= '0;
+    end else begin
+      if (z_we && build_row_zero_i) begin
+        ghost_den_steps_q[build_chain_i] <= '0;
+      end
+      if (den_back) begin
+        ghost_den_steps_q[HK_CHAIN_W'(res_i.dest[DEST_INDEX_W-1:0])] <=
+            ghost_den_steps_q[HK_CHAIN_W'(res_i.dest[DEST_INDEX_W-1:0])] + 1'b1;
+      end
+    end
+  end
+
+  `HK_ASSERT(DenFinalAtLoad,
+             den_load_i |-> ghost_den_steps_q[den_chain_i] == (HK_IDX_W + 1)'(HK_SUB_LEN))
+  `HK_ASSERT(
+      RingHoldsOwnChain,
+      build_valid_i && !build_first_i |-> ghost_ring_q[RING-1].valid && !ghost_ring_q[RING-1].den && ghost_ring_q[RING-1].chain == build_chain_i)
+`endif
+
+endmodule
