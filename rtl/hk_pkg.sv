@@ -49,7 +49,7 @@ package hk_pkg;
   // Every phase length below is static. The units assert that they keep them,
   // and the latency bound of the specification is built from them.
   localparam int unsigned HK_FETCH_LEAD = 192;
-  localparam int unsigned HK_CAL_CYCLES = HK_ROW_LEN * 3 / 4 + 8;  // last R beat to row ready
+  localparam int unsigned HK_CAL_CYCLES = HK_ROW_LEN * 3 / 4 + 10;  // last R beat to row ready
   localparam int unsigned HK_COV_ISSUE = HK_SNAPSHOTS * HK_COV_PERIOD;
   localparam int unsigned HK_COV_CYCLES = HK_COV_ISSUE + HK_LANE_STAGES + 2;
   localparam int unsigned HK_FB_CYCLES = 3 * HK_SUB_LEN + HK_SUB_LEN / 2 + HK_MIRROR_STEPS + 16;

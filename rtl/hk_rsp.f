@@ -14,7 +14,14 @@ rtl/hk_sfu_solver.sv
 rtl/hk_sfu.sv
 rtl/hk_iqc_moments.sv
 rtl/hk_iqc.sv
+rtl/hk_ctl_regs.sv
+rtl/hk_ctl_queue.sv
+rtl/hk_ctl_writer.sv
 rtl/hk_ctl.sv
+rtl/hk_snap_reader.sv
+rtl/hk_snap_table.sv
+rtl/hk_snap_cal.sv
+rtl/hk_snap_rows.sv
 rtl/hk_snap.sv
 rtl/hk_fp_round.sv
 rtl/hk_cov_fadd.sv

@@ -7,3 +7,5 @@ mkdir -p "$out"
 # UNIT VECTORS
 python3 dv/tb/gen_cfma_vectors.py --out "$out/cfma"
 python3 dv/tb/gen_chol_vectors.py --out "$out/chol"
+python3 dv/tb/gen_cov_vectors.py --out "$out/cov"
+python3 dv/tb/gen_spec_vectors.py --out "$out/spec"

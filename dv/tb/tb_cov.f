@@ -1,0 +1,8 @@
++incdir+rtl
+rtl/hk_pkg.sv
+rtl/hk_fp_round.sv
+rtl/hk_cov_fadd.sv
+rtl/hk_cov_fmul.sv
+rtl/hk_cov_fb.sv
+rtl/hk_cov.sv
+dv/tb/tb_cov.sv

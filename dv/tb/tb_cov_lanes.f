@@ -1,0 +1,14 @@
++define+TB_COV_REAL_LANES
++incdir+rtl
+rtl/hk_pkg.sv
+rtl/hk_cfma_lzc.sv
+rtl/hk_cfma_real.sv
+rtl/hk_cfma_lane.sv
+rtl/hk_cfma.sv
+rtl/hk_fp_round.sv
+rtl/hk_cov_fadd.sv
+rtl/hk_cov_fmul.sv
+rtl/hk_cov_fb.sv
+rtl/hk_cov.sv
+dv/tb/tb_cov.sv
+dv/tb/tb_cov_lanes.sv

@@ -1,0 +1,5 @@
+module tb_cov_lanes;
+
+  tb_cov u_tb ();
+
+endmodule
