@@ -41,15 +41,15 @@ one element from the next cycle on, so after ``s`` pulses it shows elements
 ``s`` to ``s+M-1``. ``row_done_i`` frees the buffer. ``hk_snap`` has two
 buffers, so one row can be fetched while the other is in use.
 
-Beats are written raw into the buffer, and the elements are calibrated in
-order, one per cycle, as soon as their beat is there. The multiplier sums
-both exact products on one 2^-48 grid in 81 bits before its single rounding,
-and an element is back in the buffer six cycles after it issues. When the
-beats arrive back to back, the last element issues ``HK_ROW_LEN -
-HK_ROW_BEATS + 1`` cycles after the R beat with RLAST of the last burst. A
-fixed drain covers that case for every row, so ``row_valid_o`` rises exactly
-``HK_CAL_CYCLES = 3*HK_ROW_LEN/4 + 7`` cycles after that beat (43 at
-production size, 13 at proof size), whatever the beat timing.
+Beats are registered and written raw into the buffer, and the elements are
+calibrated in order, one per cycle, as soon as their beat is there. The
+multiplier sums both exact products on one 2^-48 grid in 81 bits before its
+single rounding, and an element is back in the buffer eight cycles after it
+issues. When the beats arrive back to back, the last element issues
+``HK_ROW_LEN - HK_ROW_BEATS + 2`` cycles after the R beat with RLAST of the
+last burst. A fixed drain covers that case for every row, so ``row_valid_o``
+rises exactly ``HK_CAL_CYCLES = 3*HK_ROW_LEN/4 + 10`` cycles after that beat
+(46 at production size, 16 at proof size), whatever the beat timing.
 
 Result credits
 --------------
