@@ -38,7 +38,9 @@ buffer and not yet taken, with its context on ``row_ctx_o``. ``hk_cov``
 pulses ``row_take_i`` to start on that row. From the next cycle ``win_o``
 shows row elements 0 to M-1. Each ``win_shift_i`` pulse moves the window by
 one element from the next cycle on, so after ``s`` pulses it shows elements
-``s`` to ``s+M-1``. ``row_done_i`` frees the buffer. ``hk_snap`` has two
+``s`` to ``s+M-1``. ``hk_cov`` gives S-1 pulses, none after the last
+snapshot, and pulses ``row_done_i`` in the cycle after its last issue
+period, which frees the buffer. ``hk_snap`` has two
 buffers, so one row can be fetched while the other is in use.
 
 Beats are registered and written raw into the buffer, and the elements are
@@ -139,8 +141,11 @@ In each, ``den_valid_o`` is high, ``den_chain_o`` is the chain ``c`` and
 ``den_o[l]`` is ``d[l*C + c]``. ``den_last_o`` marks the last, exactly
 ``HK_CHOL_CYCLES + HK_SUB_CYCLES`` cycles after ``chol_start_i``, and
 ``den_ctx_o`` is valid in all of them, with the pivot and lane flags of the
-request folded in. ``hk_spec`` pulses ``res_valid_o`` with the record
-exactly ``HK_SPEC_CYCLES`` cycles after ``den_last_i``.
+request folded in. ``hk_spec`` scans two angles per cycle, issues its
+reciprocals in four consecutive cycles from a fixed offset after
+``den_last_i`` (70 cycles at production size, 10 at proof size, nothing for
+an empty slot) and pulses ``res_valid_o`` with the record exactly
+``HK_SPEC_CYCLES`` cycles after ``den_last_i``.
 
 Special functions
 -----------------

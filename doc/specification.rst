@@ -546,8 +546,9 @@ its active values. When all 16 channels are solved the set becomes pending,
 with a mask of the accepted channels, and the last reason of every channel
 is readable. A set with every channel rejected still becomes pending with an
 empty mask, and its swap is counted. A set solved while another is pending replaces it and sets the
-sticky overrun bit. The solver takes at most a few thousand cycles, far less
-than the shortest window of ``2^18`` cycles.
+sticky overrun bit. The solver finishes within 8,192 cycles of its start,
+because the request path leaves it all but about 20 cycles of each request,
+and that is far less than the shortest window of ``2^18`` cycles.
 
 Coefficient swap
 ~~~~~~~~~~~~~~~~
