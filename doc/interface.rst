@@ -148,6 +148,13 @@ unmapped offset, a write to a read-only register or a write with partial
 strobes completes with PSLVERR and has no effect. Reading a write-only
 register returns zero.
 
+A transfer is decided in its setup cycle. A read returns the registers as
+they were in that cycle, the push rules and table refusals see the state of
+that cycle, and a write takes effect in the next cycle, the first cycle of
+the access phase. The rules below that speak of one cycle mean these cycles.
+An access phase whose setup phase fell in reset is decided in its first
+cycle and takes one wait state.
+
 .. list-table::
    :header-rows: 1
 

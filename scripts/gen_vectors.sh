@@ -10,3 +10,5 @@ python3 dv/tb/gen_chol_vectors.py --out "$out/chol"
 python3 dv/tb/gen_cov_vectors.py --out "$out/cov"
 python3 dv/tb/gen_spec_vectors.py --out "$out/spec"
 python3 dv/tb/gen_sfu_vectors.py --out "$out/sfu"
+python3 dv/tb/gen_snap_vectors.py --out "$out/snap"
+python3 dv/tb/gen_snap_vectors.py --out "$out/snap_proof" --row-len 8

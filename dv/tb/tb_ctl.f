@@ -1,0 +1,8 @@
++incdir+rtl
+rtl/hk_pkg.sv
+rtl/hk_ram_1r1w.sv
+rtl/hk_ctl_regs.sv
+rtl/hk_ctl_queue.sv
+rtl/hk_ctl_writer.sv
+rtl/hk_ctl.sv
+dv/tb/tb_ctl.sv

@@ -1,0 +1,10 @@
++define+HK_PROOF_SIZE
++incdir+rtl
+rtl/hk_pkg.sv
+rtl/hk_ram_1r1w.sv
+rtl/hk_ctl_regs.sv
+rtl/hk_ctl_queue.sv
+rtl/hk_ctl_writer.sv
+rtl/hk_ctl.sv
+dv/tb/tb_ctl.sv
+dv/tb/tb_ctl_proof.sv

@@ -1,0 +1,8 @@
++incdir+rtl
+rtl/hk_pkg.sv
+rtl/hk_snap_reader.sv
+rtl/hk_snap_table.sv
+rtl/hk_snap_cal.sv
+rtl/hk_snap_rows.sv
+rtl/hk_snap.sv
+dv/tb/tb_snap.sv

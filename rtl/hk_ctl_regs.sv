@@ -1,0 +1,558 @@
+// APB4 register file, push rules, table window and interrupt status.
+module hk_ctl_regs
+  import hk_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    // APB4 TARGET
+    input  logic                            psel_i,
+    input  logic                            penable_i,
+    input  logic                            pwrite_i,
+    input  logic        [HK_APB_ADDR_W-1:0] paddr_i,
+    input  logic        [             31:0] pwdata_i,
+    input  logic        [              3:0] pstrb_i,
+    output logic        [             31:0] prdata_o,
+    output logic                            pready_o,
+    output logic                            pslverr_o,
+    output logic                            irq_o,
+    // QUEUE
+    output logic                            push_o,
+    output req_desc_t                       push_desc_o,
+    input  logic        [   HK_QUEUE_W-1:0] queue_count_i,
+    input  logic                            pop_i,
+    // TABLES
+    output tab_req_t                        tab_o,
+    input  logic        [             31:0] cal_rdata_i,
+    input  logic        [             31:0] steer_rdata_i,
+    // RING
+    output logic        [    HK_ADDR_W-1:0] ring_base_o,
+    output logic        [              3:0] ring_log_o,
+    output logic        [             15:0] ring_rd_o,
+    input  logic        [             15:0] ring_wr_i,
+    input  logic                            done_i,
+    input  logic                            write_error_i,
+    input  logic                            flagged_i,
+    // CORRECTOR
+    output iqc_cfg_t                        iqc_cfg_o,
+    input  iqc_evt_t                        iqc_evt_i,
+    input  iqc_reject_e [  HK_CHANNELS-1:0] iqc_reject_i,
+    input  logic                            iqc_pending_i,
+    input  logic                            iqc_solve_busy_i,
+    output logic        [    HK_CHAN_W-1:0] iqc_coef_sel_o,
+    input  iqc_coef_t                       iqc_coef_i
+);
+
+  `include "hk_assert.svh"
+
+  // ---------------------------------------------------------------------------
+  // REGISTER MAP
+  // ---------------------------------------------------------------------------
+  localparam int unsigned WordW = HK_APB_ADDR_W - 2;
+  localparam logic [WordW-1:0] RegId = WordW'(12'h000 >> 2);
+  localparam logic [WordW-1:0] RegCtrl = WordW'(12'h004 >> 2);
+  localparam logic [WordW-1:0] RegStatus = WordW'(12'h008 >> 2);
+  localparam logic [WordW-1:0] RegIrqStatus = WordW'(12'h00c >> 2);
+  localparam logic [WordW-1:0] RegIrqEnable = WordW'(12'h010 >> 2);
+  localparam logic [WordW-1:0] RegReqAddr = WordW'(12'h014 >> 2);
+  localparam logic [WordW-1:0] RegReqPush = WordW'(12'h018 >> 2);
+  localparam logic [WordW-1:0] RegReqTag = WordW'(12'h01c >> 2);
+  localparam logic [WordW-1:0] RegPushErr = WordW'(12'h020 >> 2);
+  localparam logic [WordW-1:0] RegRingBase = WordW'(12'h024 >> 2);
+  localparam logic [WordW-1:0] RegRingLog = WordW'(12'h028 >> 2);
+  localparam logic [WordW-1:0] RegRingWr = WordW'(12'h02c >> 2);
+  localparam logic [WordW-1:0] RegRingRd = WordW'(12'h030 >> 2);
+  localparam logic [WordW-1:0] RegTabAddr = WordW'(12'h034 >> 2);
+  localparam logic [WordW-1:0] RegTabData = WordW'(12'h038 >> 2);
+  localparam logic [WordW-1:0] RegIqcCtrl = WordW'(12'h040 >> 2);
+  localparam logic [WordW-1:0] RegIqcStatus = WordW'(12'h044 >> 2);
+  localparam logic [WordW-1:0] RegIqcReject0 = WordW'(12'h048 >> 2);
+  localparam logic [WordW-1:0] RegIqcReject1 = WordW'(12'h04c >> 2);
+  localparam logic [WordW-1:0] RegIqcCoefSel = WordW'(12'h050 >> 2);
+  localparam logic [WordW-1:0] RegIqcCiq = WordW'(12'h054 >> 2);
+  localparam logic [WordW-1:0] RegIqcCqq = WordW'(12'h058 >> 2);
+  localparam logic [WordW-1:0] RegIqcDc = WordW'(12'h05c >> 2);
+  localparam logic [WordW-1:0] RegIqcDiscards = WordW'(12'h060 >> 2);
+  localparam logic [WordW-1:0] RegIqcSeqErrors = WordW'(12'h064 >> 2);
+  localparam logic [WordW-1:0] RegIqcWindows = WordW'(12'h068 >> 2);
+  localparam logic [WordW-1:0] RegIqcSwaps = WordW'(12'h06c >> 2);
+
+  localparam logic [31:0] BlockId = 32'h484b_0100;
+  localparam int unsigned IrqBits = 10;
+  localparam int unsigned RingBaseLsb = $clog2(HK_RECORD_BYTES);
+  localparam int unsigned AlignW = $clog2(HK_ROW_ALIGN);
+  localparam int unsigned FlightW = 8;
+  localparam int unsigned TabSelBit = 16;
+  localparam logic [HK_WLOG_W-1:0] WlogReset = HK_WLOG_W'(HK_WLOG_MIN);
+
+  // interrupt status bits
+  localparam int unsigned IrqDone = 0;
+  localparam int unsigned IrqPushErr = 1;
+  localparam int unsigned IrqWriteErr = 2;
+  localparam int unsigned IrqReqFlagged = 3;
+  localparam int unsigned IrqIqcSeq = 4;
+  localparam int unsigned IrqIqcSolved = 5;
+  localparam int unsigned IrqIqcReject = 6;
+  localparam int unsigned IrqIqcOverrun = 7;
+  localparam int unsigned IrqIqcSwap = 8;
+  localparam int unsigned IrqIqcDiscard = 9;
+
+  // push refusal causes
+  localparam int unsigned CauseFull = 0;
+  localparam int unsigned CauseMisaligned = 1;
+  localparam int unsigned CauseNoAddr = 2;
+  localparam int unsigned CauseDisabled = 3;
+
+  // table window wait states
+  localparam logic [1:0] TabWaits = 2'd2;
+
+  // ---------------------------------------------------------------------------
+  // STATE
+  // ---------------------------------------------------------------------------
+  logic                               queue_en_q;
+  logic     [            IrqBits-1:0] irq_status_q;
+  logic     [            IrqBits-1:0] irq_enable_q;
+  logic     [          HK_ADDR_W-1:0] req_addr_q;
+  logic                               staged_q;
+  logic     [           HK_TAG_W-1:0] tag_q;
+  logic     [                    3:0] push_err_q;
+  logic     [HK_ADDR_W-1:RingBaseLsb] ring_base_q;
+  logic     [                    3:0] ring_log_q;
+  logic     [                   15:0] ring_rd_q;
+  logic     [      HK_TAB_ADDR_W-1:0] tab_index_q;
+  tab_sel_e                           tab_sel_q;
+  logic                               correct_en_q;
+  logic                               estimate_en_q;
+  logic     [          HK_WLOG_W-1:0] wlog_q;
+  logic     [          HK_CHAN_W-1:0] coef_sel_q;
+  logic     [                   31:0] discards_q;
+  logic     [                   31:0] seq_errors_q;
+  logic     [                   31:0] windows_q;
+  logic     [                   31:0] swaps_q;
+  logic     [            FlightW-1:0] in_flight_q;
+  logic                               irq_q;
+
+  // ---------------------------------------------------------------------------
+  // APB TRANSFER
+  // ---------------------------------------------------------------------------
+  // A transfer is decided in its setup cycle, and its read word and response
+  // are registered at the end of the setup phase, so no port input reaches a
+  // port output. An access phase whose setup phase fell in reset is decided
+  // in its first cycle instead and takes one wait state.
+  logic     [              WordW-1:0] word;
+  logic                               take;
+  logic                               complete;
+  logic                               strobes_ok;
+  logic                               is_tab;
+  logic                               write_ok;
+  logic                               mapped;
+  logic                               read_only;
+  logic                               reg_error;
+  logic     [                   31:0] read_data;
+  logic                               busy;
+  logic                               xfer_q;
+  logic                               ready_q;
+  logic                               slverr_q;
+  logic     [                   31:0] rdata_q;
+  logic                               tab_read_q;
+  logic     [                    1:0] tab_wait_q;
+  tab_req_t                           tab_q;
+
+  assign word       = paddr_i[HK_APB_ADDR_W-1:2];
+  assign take       = psel_i && !xfer_q;
+  assign complete   = psel_i && penable_i && ready_q;
+  assign strobes_ok = pstrb_i == 4'hf;
+  assign is_tab     = word == RegTabData;
+  assign busy       = (queue_count_i != '0) || (in_flight_q != '0);
+
+  // ---------------------------------------------------------------------------
+  // PUSH RULES
+  // ---------------------------------------------------------------------------
+  logic       push_write;
+  logic [3:0] push_causes;
+  logic       push_refused;
+
+  assign push_write = take && pwrite_i && strobes_ok && (word == RegReqPush);
+  assign push_causes[CauseFull] = queue_count_i >= HK_QUEUE_W'(HK_QUEUE_DEPTH);
+  assign push_causes[CauseMisaligned] = req_addr_q[AlignW-1:0] != '0;
+  assign push_causes[CauseNoAddr] = !staged_q;
+  assign push_causes[CauseDisabled] = !queue_en_q;
+  assign push_refused = push_write && (push_causes != '0);
+
+  // ---------------------------------------------------------------------------
+  // TABLE WINDOW
+  // ---------------------------------------------------------------------------
+  logic tab_index_ok;
+  logic tab_err;
+
+  assign tab_index_ok = (tab_sel_q == TAB_CAL) ?
+      (tab_index_q < HK_TAB_ADDR_W'(HK_ROW_LEN)) : (tab_index_q < HK_TAB_ADDR_W'(HK_STEER_WORDS));
+  assign tab_err = busy || !tab_index_ok || (pwrite_i && !strobes_ok);
+
+  // ---------------------------------------------------------------------------
+  // READ MUX AND ACCESS RULES
+  // ---------------------------------------------------------------------------
+  logic [31:0] reject_word[2];
+
+  always_comb begin
+    for (int unsigned word_index = 0; word_index < 2; word_index++) begin
+      reject_word[word_index] = '0;
+      for (int unsigned channel = 0; channel < HK_CHANNELS / 2; channel++) begin
+        reject_word[word_index][4*channel+:4] =
+            4'(iqc_reject_i[word_index*(HK_CHANNELS/2)+channel]);
+      end
+    end
+  end
+
+  always_comb begin
+    mapped    = 1'b1;
+    read_only = 1'b0;
+    read_data = '0;
+    case (word)
+      RegId: begin
+        read_data = BlockId;
+        read_only = 1'b1;
+      end
+      RegCtrl: read_data = {31'h0, queue_en_q};
+      RegStatus: begin
+        read_data = {15'h0, staged_q, in_flight_q, 8'(queue_count_i)};
+        read_only = 1'b1;
+      end
+      RegIrqStatus: read_data = 32'(irq_status_q);
+      RegIrqEnable: read_data = 32'(irq_enable_q);
+      RegReqAddr: read_data = req_addr_q;
+      RegReqPush: read_data = '0;
+      RegReqTag: begin
+        read_data = 32'(tag_q);
+        read_only = 1'b1;
+      end
+      RegPushErr: begin
+        read_data = 32'(push_err_q);
+        read_only = 1'b1;
+      end
+      RegRingBase: read_data = {ring_base_q, RingBaseLsb'(0)};
+      RegRingLog: read_data = 32'(ring_log_q);
+      RegRingWr: begin
+        read_data = 32'(ring_wr_i);
+        read_only = 1'b1;
+      end
+      RegRingRd: read_data = 32'(ring_rd_q);
+      RegTabAddr: begin
+        read_data = 32'(tab_index_q);
+        read_data[TabSelBit] = tab_sel_q;
+      end
+      RegTabData: read_data = '0;
+      RegIqcCtrl: read_data = {19'h0, wlog_q, 6'h0, estimate_en_q, correct_en_q};
+      RegIqcStatus: begin
+        read_data = {30'h0, iqc_solve_busy_i, iqc_pending_i};
+        read_only = 1'b1;
+      end
+      RegIqcReject0: begin
+        read_data = reject_word[0];
+        read_only = 1'b1;
+      end
+      RegIqcReject1: begin
+        read_data = reject_word[1];
+        read_only = 1'b1;
+      end
+      RegIqcCoefSel: read_data = 32'(coef_sel_q);
+      RegIqcCiq: begin
+        read_data = {{(32 - HK_COEF_W) {iqc_coef_i.c_iq[HK_COEF_W-1]}}, iqc_coef_i.c_iq};
+        read_only = 1'b1;
+      end
+      RegIqcCqq: begin
+        read_data = {{(32 - HK_COEF_W) {iqc_coef_i.c_qq[HK_COEF_W-1]}}, iqc_coef_i.c_qq};
+        read_only = 1'b1;
+      end
+      RegIqcDc: begin
+        read_data = {iqc_coef_i.dc_q, iqc_coef_i.dc_i};
+        read_only = 1'b1;
+      end
+      RegIqcDiscards: begin
+        read_data = discards_q;
+        read_only = 1'b1;
+      end
+      RegIqcSeqErrors: begin
+        read_data = seq_errors_q;
+        read_only = 1'b1;
+      end
+      RegIqcWindows: begin
+        read_data = windows_q;
+        read_only = 1'b1;
+      end
+      RegIqcSwaps: begin
+        read_data = swaps_q;
+        read_only = 1'b1;
+      end
+      default: mapped = 1'b0;
+    endcase
+  end
+
+  logic wlog_ok;
+  logic ring_locked;
+
+  assign wlog_ok = (pwdata_i[12:8] >= HK_WLOG_W'(HK_WLOG_MIN)) &&
+      (pwdata_i[12:8] <= HK_WLOG_W'(HK_WLOG_MAX));
+  assign ring_locked = busy && ((word == RegRingBase) || (word == RegRingLog));
+
+  always_comb begin
+    reg_error = !mapped;
+    if (pwrite_i) begin
+      if (!strobes_ok || read_only || ring_locked || push_refused) begin
+        reg_error = 1'b1;
+      end
+      if ((word == RegIqcCtrl) && !wlog_ok) begin
+        reg_error = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // RESPONSE
+  // ---------------------------------------------------------------------------
+  // The table window issues its access in the first access cycle and answers
+  // in the third, when the word is back from the table.
+  logic [31:0] tab_word;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xfer_q     <= 1'b0;
+      ready_q    <= 1'b0;
+      slverr_q   <= 1'b0;
+      rdata_q    <= '0;
+      tab_read_q <= 1'b0;
+      tab_wait_q <= '0;
+      tab_q      <= '0;
+    end else begin
+      tab_q.valid <= 1'b0;
+      if (complete) begin
+        xfer_q     <= 1'b0;
+        ready_q    <= 1'b0;
+        tab_read_q <= 1'b0;
+      end
+      if (take) begin
+        xfer_q <= 1'b1;
+        if (is_tab) begin
+          tab_wait_q <= TabWaits;
+          slverr_q <= tab_err;
+          rdata_q <= '0;
+          tab_read_q <= !pwrite_i && !tab_err;
+          tab_q <= '{
+              valid: !tab_err,
+              write: pwrite_i,
+              sel: tab_sel_q,
+              addr: tab_index_q,
+              wdata: pwdata_i
+          };
+        end else begin
+          ready_q  <= 1'b1;
+          slverr_q <= reg_error;
+          rdata_q  <= (!pwrite_i && !reg_error) ? read_data : '0;
+        end
+      end else if (tab_wait_q != '0) begin
+        tab_wait_q <= tab_wait_q - 1'b1;
+        ready_q    <= tab_wait_q == 2'd1;
+      end
+    end
+  end
+
+  assign tab_word  = (tab_sel_q == TAB_STEER) ? steer_rdata_i : cal_rdata_i;
+  assign write_ok  = take && pwrite_i && !is_tab && !reg_error;
+  assign pready_o  = ready_q;
+  assign pslverr_o = ready_q && slverr_q;
+  assign prdata_o  = !ready_q ? '0 : (tab_read_q ? tab_word : rdata_q);
+  assign tab_o     = tab_q;
+
+  // ---------------------------------------------------------------------------
+  // WRITE REGISTER
+  // ---------------------------------------------------------------------------
+  // A decided write, push or refusal lands one cycle later, so that the APB
+  // decode does not reach the load enables of every register. The next
+  // transfer is decided two cycles later at the earliest and sees it.
+  logic                  wr_q;
+  logic      [WordW-1:0] wr_word_q;
+  logic      [     31:0] wr_data_q;
+  logic                  push_q;
+  req_desc_t             push_desc_q;
+  logic                  refused_q;
+  logic      [      3:0] causes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_q      <= 1'b0;
+      push_q    <= 1'b0;
+      refused_q <= 1'b0;
+    end else begin
+      wr_q      <= write_ok;
+      push_q    <= push_write && (push_causes == '0);
+      refused_q <= push_refused;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_ok) begin
+      wr_word_q <= word;
+      wr_data_q <= pwdata_i;
+    end
+    if (push_write) begin
+      push_desc_q <= '{
+          row_addr: req_addr_q,
+          lambda: pwdata_i[31:16],
+          cell_idx: pwdata_i[HK_CELL_W-1:0],
+          tag: tag_q
+      };
+    end
+    if (push_refused) begin
+      causes_q <= push_causes;
+    end
+  end
+
+  assign push_o      = push_q;
+  assign push_desc_o = push_desc_q;
+
+  // ---------------------------------------------------------------------------
+  // HOST REGISTERS
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_en_q    <= 1'b0;
+      irq_enable_q  <= '0;
+      req_addr_q    <= '0;
+      staged_q      <= 1'b0;
+      tag_q         <= '0;
+      push_err_q    <= '0;
+      ring_base_q   <= '0;
+      ring_log_q    <= '0;
+      ring_rd_q     <= '0;
+      tab_index_q   <= '0;
+      tab_sel_q     <= TAB_CAL;
+      correct_en_q  <= 1'b0;
+      estimate_en_q <= 1'b0;
+      wlog_q        <= WlogReset;
+      coef_sel_q    <= '0;
+    end else begin
+      if (wr_q) begin
+        case (wr_word_q)
+          RegCtrl:       queue_en_q <= wr_data_q[0];
+          RegIrqEnable:  irq_enable_q <= wr_data_q[IrqBits-1:0];
+          RegReqAddr: begin
+            req_addr_q <= wr_data_q;
+            staged_q   <= 1'b1;
+          end
+          RegRingBase:   ring_base_q <= wr_data_q[HK_ADDR_W-1:RingBaseLsb];
+          RegRingLog:    ring_log_q <= wr_data_q[3:0];
+          RegRingRd:     ring_rd_q <= wr_data_q[15:0];
+          RegTabAddr: begin
+            tab_index_q <= wr_data_q[HK_TAB_ADDR_W-1:0];
+            tab_sel_q   <= tab_sel_e'(wr_data_q[TabSelBit]);
+          end
+          RegIqcCtrl: begin
+            correct_en_q  <= wr_data_q[0];
+            estimate_en_q <= wr_data_q[1];
+            wlog_q        <= wr_data_q[12:8];
+          end
+          RegIqcCoefSel: coef_sel_q <= wr_data_q[HK_CHAN_W-1:0];
+          default:       ;
+        endcase
+      end
+      if (push_q) begin
+        staged_q <= 1'b0;
+        tag_q    <= tag_q + 1'b1;
+      end
+      if (refused_q) begin
+        push_err_q <= causes_q;
+      end
+      if (take && is_tab && !tab_err) begin
+        tab_index_q <= tab_index_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // REQUESTS IN FLIGHT
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= '0;
+    end else begin
+      in_flight_q <= in_flight_q + FlightW'(pop_i) - FlightW'(done_i);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // INTERRUPTS AND COUNTERS
+  // ---------------------------------------------------------------------------
+  // An event selects the incremented count rather than entering its carry
+  // chain.
+  logic [IrqBits-1:0] irq_event;
+  logic [IrqBits-1:0] irq_clear;
+
+  assign irq_event[IrqDone] = done_i;
+  assign irq_event[IrqPushErr] = refused_q;
+  assign irq_event[IrqWriteErr] = write_error_i;
+  assign irq_event[IrqReqFlagged] = flagged_i;
+  assign irq_event[IrqIqcSeq] = iqc_evt_i.seq_error;
+  assign irq_event[IrqIqcSolved] = iqc_evt_i.solved;
+  assign irq_event[IrqIqcReject] = iqc_evt_i.rejected;
+  assign irq_event[IrqIqcOverrun] = iqc_evt_i.overrun;
+  assign irq_event[IrqIqcSwap] = iqc_evt_i.swapped;
+  assign irq_event[IrqIqcDiscard] = iqc_evt_i.discard;
+
+  // an event in the cycle of the clearing write wins
+  assign irq_clear = (wr_q && (wr_word_q == RegIrqStatus)) ? wr_data_q[IrqBits-1:0] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+      irq_q        <= 1'b0;
+      discards_q   <= '0;
+      seq_errors_q <= '0;
+      windows_q    <= '0;
+      swaps_q      <= '0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_event;
+      irq_q        <= |(irq_status_q & irq_enable_q);
+      if (iqc_evt_i.discard) begin
+        discards_q <= discards_q + 1'b1;
+      end
+      if (iqc_evt_i.seq_error) begin
+        seq_errors_q <= seq_errors_q + 1'b1;
+      end
+      if (iqc_evt_i.solved) begin
+        windows_q <= windows_q + 1'b1;
+      end
+      if (iqc_evt_i.swapped) begin
+        swaps_q <= swaps_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // OUTPUTS
+  // ---------------------------------------------------------------------------
+  assign irq_o          = irq_q;
+  assign ring_base_o    = {ring_base_q, RingBaseLsb'(0)};
+  assign ring_log_o     = ring_log_q;
+  assign ring_rd_o      = ring_rd_q;
+  assign iqc_coef_sel_o = coef_sel_q;
+  assign iqc_cfg_o      = '{correct_en: correct_en_q, estimate_en: estimate_en_q, wlog: wlog_q};
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `HK_ASSERT(a_apb_setup_to_access, psel_i && !penable_i |=> psel_i && penable_i)
+  `HK_ASSERT(a_apb_stable, psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable
+                           (paddr_i) && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i))
+  `HK_ASSERT(a_apb_enable_after_ready, complete |=> !penable_i)
+  `HK_ASSERT(a_register_no_wait, take && !is_tab && !penable_i |=> pready_o)
+  `HK_ASSERT(a_tab_two_wait_states,
+             take && is_tab && !penable_i |=> !pready_o ##1 !pready_o ##1 pready_o)
+  `HK_ASSERT(a_response_once, pready_o |-> xfer_q)
+  `HK_ASSERT(a_tab_never_busy, tab_o.valid |-> !busy)
+  `HK_ASSERT(a_tab_in_range,
+             tab_o.valid && (tab_o.sel == TAB_CAL) |-> tab_o.addr < HK_TAB_ADDR_W'(HK_ROW_LEN))
+  `HK_ASSERT(a_push_needs_room, push_o |-> queue_count_i < HK_QUEUE_W'(HK_QUEUE_DEPTH))
+  `HK_ASSERT(a_flight_no_underflow, done_i |-> in_flight_q != '0 || pop_i)
+  `HK_ASSERT(a_flight_no_overflow, pop_i |-> in_flight_q != '1)
+  `HK_ASSERT(a_irq_follows_status, irq_o == $past(|(irq_status_q & irq_enable_q)))
+
+endmodule
