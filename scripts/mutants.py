@@ -38,10 +38,12 @@ OPERATORS = [
 CONTROL_WORDS = re.compile(
     r"state|valid|ready|count|credit|pop|push|start|done|last|busy|pending|"
     r"enable|_en|full|empty|ptr|phase|step|slot|issue|shift|release|owner|"
-    r"cycle|timer|left|take|window|frame|seq|swap|irq|wait|grant|sel")
+    r"cycle|timer|left|take|window|frame|seq|swap|irq|wait|grant|sel|rst_ni|"
+    r"live|read_only|seen|accept|flag|first|bypass|beat")
 SKIP = re.compile(r"^\s*(//|`|import|localparam|parameter|input|output|module|"
                   r"typedef|function|endfunction|end|begin|else\s*$)|HK_ASSERT|HK_PROVE|"
                   r"HK_COVER|\$error|\$display")
+ASSERTION = re.compile(r"`HK_(ASSERT|PROVE|COVER)")
 UNIT_TEST = {
     "hk_cfma": "cfma",
     "hk_sfu": "sfu",
@@ -68,8 +70,13 @@ def candidates():
     for rel in files:
         if not rel.endswith(".sv") or unit_of(rel) is None:
             continue
+        depth = 0
         for number, text in enumerate((ROOT / rel).read_text().splitlines(), 1):
             code = text.split("//")[0]
+            # Assertion macros may span lines; skip until their parentheses close.
+            if depth > 0 or ASSERTION.search(code):
+                depth = max(depth, 0) + code.count("(") - code.count(")")
+                continue
             if not code.strip() or SKIP.search(code):
                 continue
             ops = [op for op in OPERATORS if op[0] in code]
@@ -133,7 +140,12 @@ def run_one(row, work):
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or row["old"] not in lines[index]:
-        return row, "line gone"
+        # The line may have moved with edits above it. It is gone only when
+        # its text is no longer found exactly once in the file.
+        matches = [number for number, text in enumerate(lines) if row["old"] in text]
+        if len(matches) != 1:
+            return row, "line gone"
+        index = matches[0]
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
     vectors = ROOT / "build/vectors"
