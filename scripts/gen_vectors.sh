@@ -12,3 +12,9 @@ python3 dv/tb/gen_spec_vectors.py --out "$out/spec"
 python3 dv/tb/gen_sfu_vectors.py --out "$out/sfu"
 python3 dv/tb/gen_snap_vectors.py --out "$out/snap"
 python3 dv/tb/gen_snap_vectors.py --out "$out/snap_proof" --row-len 8
+
+# MODEL VECTORS FOR THE TOP-LEVEL TESTS
+python3 dv/model/gen_vectors.py --out "$out/model" --iqc-acceptance
+python3 dv/tb/gen_top_vectors.py --out "$out/model"
+python3 dv/model/gen_vectors.py --out "$out/model_proof" --proof-size
+python3 dv/tb/gen_top_vectors.py --out "$out/model_proof" --proof-size

@@ -1,0 +1,27 @@
+module tb_top_accept;
+  import hk_pkg::*;
+
+  hk_tb_env env ();
+
+  // The 500 precision trials with a full queue, a 64-cycle memory and four
+  // reads outstanding: records bit-exact, peaks against the float64
+  // reference, latency of every request and the request period.
+  initial begin
+    int unsigned total;
+    env.u_mem.read_latency = 64;
+    env.u_mem.max_reads = HK_MAX_READS;
+    fork
+      env.record_monitor();
+    join_none
+    env.reset_block(4);
+    env.request_epoch();
+    env.run_script("host_accept", 1'b1);
+    total = env.seen_all.size();
+    env.report_latency("accept", 0, total);
+    // the queue is full from the first pushes on, so the spacing settles
+    // after the first two records
+    env.report_period("full_queue", 2, total - 2);
+    env.check_precision("host_accept");
+    env.finish();
+  end
+endmodule
