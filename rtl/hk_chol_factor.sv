@@ -595,8 +595,12 @@ module hk_chol_factor
   `HK_ASSERT(StartWhenIdle, start_i |-> !run_q && !sweep_q && !drain_q)
   `HK_ASSERT(RsqrtLatency, rsqrt_back == sfu_res_valid_i)
   `HK_ASSERT(PivotInRange, sfu_q.valid |-> pivot_usable(sfu_q.x))
-  `HK_ASSERT(RootInRange,
-             residual_stage |-> !root_sign_q && root_exp_q >= 8'd63 && hk_f16_is_finite(high_q))
+  // An infinite pivot gives a +0 root, every other pivot a root of 2^-64 or more.
+  logic root_magnitude_ok;
+  logic root_in_range;
+  assign root_magnitude_ok = root_exp_q >= 8'd63 || high_q == '0;
+  assign root_in_range = !root_sign_q && root_magnitude_ok && hk_f16_is_finite(high_q);
+  `HK_ASSERT(RootInRange, residual_stage |-> root_in_range)
   `HK_ASSERT(RowHeldWhileRead, |result_scale |-> !drain_q && !sweep_building)
   `HK_ASSERT(
       ScaleOnlyInWindow,
