@@ -98,16 +98,26 @@ def deterministic_shuffle(rows):
     return sorted(rows, key=lambda r: hashlib.sha256(f"{SEED}:{r[0]}:{r[1]}".encode()).hexdigest())
 
 
-def add(count, first_id=None):
+def add(count, first_id=None, kind_only=None):
     existing = read_table()
     taken = {(row["file"], row["line"]) for row in existing}
+    removed = ROOT / "dv/mutants/removed.tsv"
+    if removed.exists():
+        for line in removed.read_text().splitlines()[1:]:
+            fields = line.split("\t")
+            if len(fields) > 2:
+                taken.add((fields[1], fields[2]))
     pool = [row for row in candidates() if (row[0], str(row[1])) not in taken]
     if first_id is None:
-        first_id = max([int(row["id"]) for row in existing] + [0]) + 1
+        ids = [int(row["id"]) for row in existing]
+        if removed.exists():
+            ids += [int(line.split("\t")[0]) for line in removed.read_text().splitlines()[1:] if line.strip()]
+        first_id = max(ids + [0]) + 1
     chosen = []
-    for kind in ("control", "data"):
-        picked = [row for row in deterministic_shuffle(pool) if row[2] == kind][: count // 2]
-        chosen += picked
+    kinds = ("control", "data") if kind_only is None else (kind_only,)
+    for kind in kinds:
+        quota = count // len(kinds)
+        chosen += [row for row in deterministic_shuffle(pool) if row[2] == kind][:quota]
     lines = []
     for offset, (rel, number, kind, code, ops) in enumerate(chosen):
         digest = int(hashlib.sha256(f"{SEED}:{rel}:{number}:op".encode()).hexdigest(), 16)
@@ -161,7 +171,69 @@ def run_one(row, work):
     return row, "killed" if result.returncode != 0 else "survived"
 
 
-def run(work, jobs, all_rows):
+EQUIVALENT = ROOT / "dv/mutants/equivalent.tsv"
+
+
+def mutate_copy(row, target):
+    """Copy the sources to target/src with the row applied; return an error or None."""
+    if target.exists():
+        shutil.rmtree(target)
+    shutil.copytree(ROOT, target / "src", ignore=shutil.ignore_patterns(".git", "build"))
+    path = target / "src" / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        matches = [number for number, text in enumerate(lines) if row["old"] in text]
+        if len(matches) != 1:
+            return "line gone"
+        index = matches[0]
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    path.write_text("".join(lines))
+    return None
+
+
+def file_list(src):
+    entries = []
+    for line in (src / "rtl/hk_rsp.f").read_text().split():
+        if line.startswith("+incdir+"):
+            entries.append(f"+incdir+{src / line[len('+incdir+'):]}")
+        else:
+            entries.append(str(src / line))
+    return " ".join(entries)
+
+
+def prove(work):
+    """Run eqy on every row listed as equivalent; each must be proved."""
+    rows = {row["id"]: row for row in read_table()}
+    listed = [line.split("\t") for line in EQUIVALENT.read_text().splitlines()[1:] if line.strip()]
+    failed = 0
+    for key, top, reason in listed:
+        row = rows[key]
+        target = work / f"eqy{key}"
+        error = mutate_copy(row, target)
+        if error:
+            print(f"EQUIV {key} {error}")
+            failed += 1
+            continue
+        script = (
+            "[gold]\n"
+            f"read_slang -D SYNTHESIS {file_list(ROOT)} --top {top}\n"
+            f"prep -top {top}\n\n"
+            "[gate]\n"
+            f"read_slang -D SYNTHESIS {file_list(target / 'src')} --top {top}\n"
+            f"prep -top {top}\n\n"
+            "[strategy sat]\nuse sat\ndepth 5\n")
+        (target / "check.eqy").write_text(script)
+        result = subprocess.run(["eqy", "-f", "-d", str(target / "eqy"), str(target / "check.eqy")],
+                                cwd=target, capture_output=True, text=True, timeout=1800)
+        proved = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+        print(f"EQUIV {key} {top} {'proved' if proved else 'NOT PROVED'} ({reason})")
+        failed += 0 if proved else 1
+    print(f"equivalence: {len(listed) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def run(work, jobs, all_rows, ids=None):
     rows = read_table()
     if not rows:
         print("mutants: no table")
@@ -171,6 +243,8 @@ def run(work, jobs, all_rows):
     if CI_UNITS.exists():
         units = {u.strip() for u in CI_UNITS.read_text().splitlines() if u.strip() and not u.startswith("#")}
     selected = [row for row in rows if all_rows or row["test"] in units]
+    if ids:
+        selected = [row for row in selected if row["id"] in ids]
     waived = {}
     if WAIVERS.exists():
         for line in WAIVERS.read_text().splitlines()[1:]:
@@ -197,7 +271,9 @@ def run(work, jobs, all_rows):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("command", choices=["draw", "add", "run", "list"])
+    parser.add_argument("command", choices=["draw", "add", "run", "list", "prove"])
+    parser.add_argument("--kind", choices=["control", "data"])
+    parser.add_argument("--ids", nargs="*", help="run only these rows")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--work", default=str(ROOT / "build/mutants"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
@@ -206,12 +282,14 @@ def main():
     if args.command == "draw":
         return draw(args.count)
     if args.command == "add":
-        return add(args.count)
+        return add(args.count, kind_only=args.kind)
+    if args.command == "prove":
+        return prove(Path(args.work))
     if args.command == "list":
         for rel, number, kind, code, _ in candidates():
             print(f"{kind}\t{rel}:{number}\t{code.strip()}")
         return 0
-    return run(Path(args.work), args.jobs, args.all)
+    return run(Path(args.work), args.jobs, args.all, args.ids)
 
 
 if __name__ == "__main__":
