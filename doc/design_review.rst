@@ -25,8 +25,8 @@ written, and each row names the test or run that covers it.
      - Moments are converted with exponents lowered by 2W, which is exact.
        D and rsqrt(D) must be finite and positive or the channel is
        rejected.
-     - ``sfu`` (W = 18 full-scale and nonfinite D cases), ``iqc_top``
-       (W = 18 with full-scale tones)
+     - ``sfu`` (W = 18 full-scale and forced nonfinite D cases),
+       ``iqc_top_w18`` (W = 18 with tones near full scale, bit-exact)
    * - 2
      - Two requests pushed back to back into an idle block fetch both rows
        at once, and the second waits about 3,600 cycles in its buffer, so its
@@ -34,8 +34,8 @@ written, and each row names the test or run that covers it.
      - high
      - A fetch starts only when no other row is in flight or waiting and the
        request on the lanes has at most ``HK_FETCH_LEAD`` cycles left.
-     - ``top_accept`` latency monitor over back-to-back and full-queue
-       pushes
+     - ``top_accept`` latency monitor with a full queue, ``top`` and
+       ``top_corners`` back-to-back pushes into an idle block
    * - 3
      - At proof size an accumulator is revisited every 5 cycles and a
        substitution step lasts 4, against a lane loop of 8 or 9, so stale
@@ -84,20 +84,23 @@ written, and each row names the test or run that covers it.
      - medium
      - The output holds an unaccepted beat. Samples arriving meanwhile are
        discarded, counted and flagged.
-     - ``iqc_top`` backpressure with the AXI4-Stream handshake assertion
+     - ``iqc_top_corners`` sink stalls with the AXI4-Stream handshake
+       assertion, ``iqc`` unit test
    * - 9
      - The host changes W from 18 to 14 while the solver works on a W = 18
        window, and the offsets come out 16 times too large.
      - medium
      - W is captured at window start and travels with the sums.
-     - ``iqc_top`` window size change mid-window and mid-solve
+     - ``iqc_top_corners`` change mid-window, ``iqc_top_w18`` change while
+       the window is solved
    * - 10
      - With four stages after the input register a sample reaches the
        stream in cycle t+5.
      - medium
      - Four stages counting the input register, with the coefficient lookup
        merged into DC subtraction.
-     - latency assertion in ``hk_iqc``, ``iqc_top`` latency check
+     - latency assertion in ``hk_iqc``, cycle-exact stream checks in
+       ``iqc`` and ``iqc_top``
    * - 11
      - An out-of-order channel only set a sticky bit, so a channel that lost
        half its samples in a window was solved with N = 2^W. A balanced
@@ -106,4 +109,5 @@ written, and each row names the test or run that covers it.
      - high
      - A sequence error discards the window for every channel and a new one
        starts at the next channel 0 sample, also after reset.
-     - ``iqc_top`` channel out of order, ``iqc`` unit test
+     - ``iqc_top_corners`` channel out of order against the model,
+       ``iqc`` windows broken by skipped and repeated channels
