@@ -43,6 +43,12 @@ synth:
 # MUTANTS
 mutants:
 	$(PYTHON) scripts/mutants.py run --work $(BUILD)/mutants
+	$(PYTHON) scripts/mutants.py prove --work $(BUILD)/mutants
+
+# FORMAL PROOFS
+.PHONY: formal
+formal:
+	bash scripts/run_formal.sh $(BUILD)/formal
 
 regs:
 	$(PYTHON) scripts/gen_regs.py

@@ -330,3 +330,280 @@ discards a window by clearing the estimation enable, misses chirp markers
 while a set is pending (overrun), stalls the sink, and ends with a reset in
 mid-window. ``--iqc-acceptance`` adds ``iqc_accept_*`` files in the same
 format for the 2^16-sample image-rejection case.
+
+Formal proofs
+-------------
+
+We prove the ordering, ownership, nothing-lost and bounded-time properties of
+the block with SymbiYosys at the proof size (``HK_PROOF_SIZE``: four-element
+subarrays, two lanes, eight angles). Each proof is one file
+``dv/formal/NAME.sby`` and a harness ``dv/formal/fv_UNIT.sv`` that
+instantiates a single unit, assumes reset in the first cycle and adds ghost
+logic. Yosys reads the sources with ``read_slang -DHK_FORMAL
+-DHK_PROOF_SIZE``, so the units' one-expression ``HK_PROVE`` lines are proved
+together with the harness properties, while ``HK_ASSERT`` stays with
+simulation. ``make formal`` runs ``scripts/run_formal.sh``, which starts every
+proof at once (eight jobs, work folders in the build folder), prints one line
+per proof with its engine and bound and ends with ``N passed, N failed``. A
+proof that ends undecided or with an error is counted as failed.
+
+An input that the harness does not drive is free in every cycle, so operand
+values, table words, solver outputs and special-function results take any
+value. Where a unit relies on a neighbour, the harness states the neighbour's
+rule as an assumption, and the table below says which proof covers that rule.
+The proofs by k-induction carry strengthening assertions that tie the ghost
+state to the unit's own registers. They are proved like the others, but they
+name internal registers and must follow when those are renamed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit
+     - Property
+     - Engine
+     - Bound
+     - Time
+   * - ``cfma_latency``
+     - ``hk_cfma``
+     - On every lane, a result is valid exactly six cycles after an issue and
+       at no other time, with the owner and destination of that issue.
+       Operands and opcodes are free, so every operand class is covered. The
+       unit's ``FixedLatency`` is included.
+     - abc pdr
+     - unbounded
+     - 8 s
+   * - ``iqc_swap``
+     - ``hk_iqc``
+     - A port-level model of one channel, chosen freely and held: the
+       coefficients on ``coef_o`` change only at the end of a cycle in which a
+       chirp-marked channel 0 sample is in the input register, and then
+       become the pending set if the solver accepted that channel.
+       ``pending_o`` follows the model. The solver side is free. The unit's
+       ``p_swap_only_at_chirp`` is included.
+     - smtbmc yices
+     - unbounded, k-induction depth 3
+     - 29 s
+   * - ``cov_order``
+     - ``hk_cov``
+     - Accumulation order with a ghost snapshot tag (below).
+     - smtbmc yices
+     - unbounded, k-induction depth 10
+     - 12 s
+   * - ``ctl_queue``
+     - ``hk_ctl``
+     - Request order over APB (below).
+     - smtbmc yices
+     - unbounded, k-induction depth 6
+     - 65 s
+   * - ``cov_timing``
+     - ``hk_cov``
+     - ``chol_start_o`` comes exactly ``HK_COV_CYCLES + HK_FB_CYCLES`` after
+       ``lane_start_o`` and at no other time. A covariance starts exactly
+       when a row is offered, a credit is free and the lanes are idle or
+       released in that cycle, with row take, credit take and lane start in
+       one cycle. The context handed to ``hk_chol`` is the one taken with the
+       row.
+     - abc pdr
+     - unbounded
+     - 100 s
+   * - ``chol_timing``
+     - ``hk_chol``
+     - ``lanes_release_o`` comes exactly ``HK_CHOL_CYCLES + HK_SUB_ISSUE``
+       and ``den_last_o`` exactly ``HK_CHOL_CYCLES + HK_SUB_CYCLES`` after
+       ``chol_start_i``. The denominators are valid in the ``C`` cycles
+       ending with ``den_last_o``, with chains in order, and carry the
+       hand-over context. ``lane_left_o`` is ``HK_LANE_WORK + 1 - t`` in
+       cycle ``t`` after ``lane_start_i`` and zero from the cycle after the
+       release. Hand-over is assumed ``HK_COV_CYCLES + HK_FB_CYCLES`` after
+       ``lane_start_i`` (``cov_timing``).
+     - smtbmc yices
+     - unbounded, k-induction depth 4
+     - 4 s
+   * - ``snap_timing``
+     - ``hk_snap``
+     - A pop happens only with a head, with ``lane_left_i`` at most
+       ``HK_FETCH_LEAD``, and while no row is fetched or offered. The row
+       is offered exactly ``HK_CAL_CYCLES`` after the R handshake of its last
+       beat, with the popped request's tag, cell and ``lambda``. R beats
+       answer accepted bursts with RLAST on each burst's last beat and are
+       otherwise free in time, data and response.
+     - abc pdr
+     - unbounded
+     - 19 s
+   * - ``spec_timing``
+     - ``hk_spec``
+     - ``res_valid_o`` comes exactly ``HK_SPEC_CYCLES`` after
+       ``den_last_i``, with the tag, cell and exponent of the last
+       denominator's context. Denominators come as ``chol_timing`` shows
+       them, at least one lane occupancy apart.
+     - abc pdr
+     - unbounded
+     - 20 s
+   * - ``writer_timing``
+     - result writer of ``hk_ctl``
+     - With AWREADY and WREADY high and the ring read index kept up with the
+       write index, a record that reaches an idle writer has its WLAST
+       handshake within ``HK_WRITE_CYCLES``, and its first beat is the low
+       half of the record. Records leave in the order they came.
+     - smtbmc yices
+     - unbounded, k-induction depth 8
+     - 12 s
+
+The times are wall-clock seconds of one ``make formal`` run with all nine
+proofs in parallel on eight cores, 1 minute 40 seconds in all.
+
+Accumulation order
+~~~~~~~~~~~~~~~~~~
+
+The ``cov_order`` harness codes row element ``i`` of the ``r``-th row taken
+as ``re = i`` and ``im = r``, following the window contract of the
+microarchitecture note, so every lane operand names its snapshot. A lane
+stand-in delays each operation by six cycles and returns a result whose real
+part is the pair of operand codes and whose imaginary part is the addend's
+imaginary part plus one, so the result counts the links of its chain.
+Cholesky-owned results with free contents are injected into every lane cycle
+without a covariance result, and the Cholesky stand-in reads and writes the store
+freely while it owns it and releases the lanes at any time after the
+hand-over. The averaging unit ``hk_cov_fb`` is cut, so its outputs are free.
+For one element, chosen freely among the ``E`` elements and held, we prove:
+
+* the ``s``-th issue to the element in a request carries window elements
+  ``s+m`` and ``s+n`` of the current row, opcode ``LOP_MACC`` and the
+  covariance owner tag, and there are no more than ``S`` of them;
+* its addend is +0 for ``s = 0`` and otherwise exactly the result of issue
+  ``s-1``, as the store returns it;
+* ``HK_COV_CYCLES - 1`` cycles after the start, in the cycle the averaging
+  passes begin, the element's store slot holds the result of issue ``S-1``
+  and exactly ``S`` issues were made;
+* no lane issues to a slot that holds no element.
+
+So each element's accumulations reach the store once per request and in
+ascending snapshot order, whatever the results in flight of the previous
+owner.
+
+Request order
+~~~~~~~~~~~~~
+
+The ``ctl_queue`` harness drives APB as a master that keeps the protocol
+(setup before access, stable signals until PREADY, PENABLE low after a
+completed transfer) and pops at any time the head is valid. A port-level model counts a push
+when its REQ_PUSH write completes without PSLVERR and keeps the staged row
+address from the last REQ_ADDR write that completed without PSLVERR. The
+result writer is cut. We prove that an accepted push always finds an address
+staged and the queue below ``HK_QUEUE_DEPTH``, that ``req_valid_o`` is high
+whenever an accepted push has not been popped and is never high otherwise
+(allowing for a push transfer still in progress), that the head always
+carries the next tag in push order, and that the head of a freely chosen
+push carries the staged address, cell and ``lambda`` written for it. The
+tag counter is 16 bits wide and the model wraps with it.
+
+A tag then travels with its request through every unit: ``snap_timing``
+shows it on ``row_ctx_o``, ``cov_timing`` in the hand-over context,
+``chol_timing`` in ``den_ctx_o``, ``spec_timing`` in the record and
+``writer_timing`` in the first write beat. Each unit holds one request at a
+time except the two buffers of ``hk_snap``, whose pop rule keeps only one row
+fetched or offered, and the record FIFO of the writer, proved to keep order.
+We did not prove the tag path through ``hk_rsp`` as one model. One request
+at the proof size takes about 600 cycles from push to record, and a bounded
+check of the covariance unit alone reached only about 70 cycles in four
+minutes, so a check of the whole top to that depth does not fit the run time.
+
+Latency bound
+~~~~~~~~~~~~~
+
+The bound of the specification's Latency bound section is composed from the
+phase proofs. At the proof size the constants are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Cycles
+     - Proof
+   * - last R beat to row offered, ``HK_CAL_CYCLES``
+     - 13, exactly
+     - ``snap_timing``
+   * - row offered to covariance start, ``HK_FETCH_LEAD``
+     - below 192
+     - ``snap_timing``, ``chol_timing``, ``cov_timing``
+   * - covariance start to hand-over, ``HK_COV_CYCLES + HK_FB_CYCLES``
+     - 53 + 36, exactly
+     - ``cov_timing``
+   * - hand-over to last denominator, ``HK_CHOL_CYCLES + HK_SUB_CYCLES``
+     - 113 + 134, exactly
+     - ``chol_timing``
+   * - last denominator to record, ``HK_SPEC_CYCLES``
+     - 30, exactly
+     - ``spec_timing``
+   * - record to WLAST, ``HK_WRITE_CYCLES``
+     - at most 8
+     - ``writer_timing``
+   * - total, ``HK_LATENCY_BOUND``
+     - at most 579
+     -
+
+The second row composes three proofs. A row is fetched only when
+``lane_left_i`` is at most ``HK_FETCH_LEAD`` and no other row is fetched or
+offered. The countdown is exact, so the lanes are released
+``lane_left_i - 1`` cycles after the pop, and the row is offered at least
+one cycle after the pop. ``hk_cov`` starts in the cycle the lanes are
+released or, if they are idle already, in the cycle the row is offered,
+provided a credit is free. No other row can take the lanes in between,
+because a start needs an offered row. The composition holds under the
+specification's conditions: a free result credit (the ring not full), AWREADY
+and WREADY high, and the write response of the previous record received
+before the next record is ready. Every proof in the table is unbounded, so
+no depth limits the bound.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each proof was run once against a copy of the RTL with one line changed. The
+repository holds none of these changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Change
+     - Outcome
+   * - ``cfma_latency``
+     - a lane drops the issue when ``x.re`` is infinite or NaN
+     - pdr fails; a bounded run gives a trace at step 8
+   * - ``iqc_swap``
+     - the swap no longer needs the chirp marker
+     - induction fails; a bounded run gives a trace at step 3
+   * - ``cov_order``
+     - snapshot 1 starts from +0 instead of snapshot 0
+     - fails at step 4
+   * - ``ctl_queue``
+     - the queue's write-through bypass is removed
+     - induction fails; a bounded run gives a trace at step 8
+   * - ``cov_timing``
+     - the drain is one cycle short
+     - fails at step 90
+   * - ``chol_timing``
+     - the lanes are released one cycle early
+     - induction fails; abc pdr gives a trace at step 329
+   * - ``snap_timing``
+     - the fetch gate admits ``HK_FETCH_LEAD + 1``
+     - fails at step 3
+   * - ``spec_timing``
+     - the record is presented one cycle early
+     - fails at step 34
+   * - ``writer_timing``
+     - WVALID is not raised when a record starts
+     - fails at step 5
+
+Not proved
+~~~~~~~~~~
+
+* Reset is assumed in the first cycle only. A reset in mid-operation is left
+  to the testbenches.
+* The lane proof covers timing and tags, not the value of a result. Whether
+  a result depends only on its own operation was tried as a bounded
+  comparison of two lanes and did not finish in ten minutes.
+* The tag path through ``hk_rsp`` as one model, as said above.
+* The harness properties are run by SymbiYosys only. They are not run in
+  Verilator, and only the units' ``HK_PROVE`` lines run in both.

@@ -1,0 +1,20 @@
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DHK_FORMAL -DHK_PROOF_SIZE hk_pkg.sv hk_ram_1r1w.sv hk_chol_factor.sv hk_chol_chains.sv hk_chol_subst.sv hk_chol.sv fv_chol.sv --top fv_chol
+prep -top fv_chol
+
+[files]
+rtl/hk_pkg.sv
+rtl/hk_assert.svh
+rtl/hk_ram_1r1w.sv
+rtl/hk_chol_factor.sv
+rtl/hk_chol_chains.sv
+rtl/hk_chol_subst.sv
+rtl/hk_chol.sv
+dv/formal/fv_chol.sv

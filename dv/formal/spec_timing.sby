@@ -1,0 +1,18 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -DHK_FORMAL -DHK_PROOF_SIZE hk_pkg.sv hk_ram_1p.sv hk_fp_round.sv hk_spec_peaks.sv hk_spec.sv fv_spec.sv --top fv_spec
+prep -top fv_spec
+
+[files]
+rtl/hk_pkg.sv
+rtl/hk_assert.svh
+rtl/hk_ram_1p.sv
+rtl/hk_fp_round.sv
+rtl/hk_spec_peaks.sv
+rtl/hk_spec.sv
+dv/formal/fv_spec.sv
