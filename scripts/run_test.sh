@@ -7,6 +7,21 @@ seed="${3:-1}"
 root="$(cd "$(dirname "$0")/.." && pwd)"
 cd "$root"
 mkdir -p "$build"
+
+# A test given as a command line instead of a testbench
+if [ -f "dv/tb/tb_${name}.cmd" ]; then
+  bash "dv/tb/tb_${name}.cmd" >"$build/run.log" 2>&1
+  rc=$?
+  last="$(grep -v -E '^\s*$' "$build/run.log" | tail -n 1)"
+  if [ $rc -eq 0 ] && echo "$last" | grep -q -E '^[1-9][0-9]* passed, 0 failed$'; then
+    echo "RESULT ${name} PASS (${last})"
+    exit 0
+  fi
+  tail -n 20 "$build/run.log"
+  echo "RESULT ${name} FAIL (exit ${rc})"
+  exit 1
+fi
+
 args=""
 if [ -f "dv/tb/tb_${name}.args" ]; then
   args="$(tr '\n' ' ' < "dv/tb/tb_${name}.args")"

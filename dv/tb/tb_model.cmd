@@ -1,0 +1,1 @@
+python3 dv/model/test_model.py
