@@ -65,19 +65,68 @@ into Capon angle spectra with bit-reproducible covariance.
 
 ## Running
 
-The checks need Verilator 5, slang, Yosys with `read_slang`, Python 3 with
-NumPy and `softfloatpy`. The test command is
+The checks need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with
+eqy, and Python 3 with NumPy and `softfloatpy`. The test command, which CI
+runs, is
 
 ```
-make lint elab test
+make lint elab test formal mutants
 ```
 
-`make model` runs the 500-trial precision study of the bit-exact model and
-`make synth` synthesizes and times the production-size design with the
-OpenROAD flow. `make mutants` runs the mutant table.
+- `make lint` runs Verilator `-Wall` and slang on the production and
+  proof-size builds, and checks the register header against the interface
+  document. Waivers and their reasons are in `rtl/lint_waivers.vlt`.
+- `make elab` reads the design into Yosys and fails on a latch, a
+  combinational loop, or an undriven or multiply driven net.
+- `make test` generates the vector files from the model and runs every test
+  of `dv/tb/tests.list` from random initial state with assertions on. It ends
+  with the line `N passed, N failed`.
+- `make formal` runs the SymbiYosys proofs of `dv/formal/` at proof size.
+- `make mutants` runs the mutant table of `dv/mutants/` against the tests and
+  the equivalence proof of the survivor listed there.
+- `make model` runs the 500-trial precision study of the bit-exact model,
+  and `make synth` synthesizes and times the production-size design with
+  the OpenROAD flow.
 
 ## Measured results
 
-Measured results are filled in from the runs named below.
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| peak match over 500 trials, two targets half a beamwidth apart, 20 dB SNR | 95 % within 0.5 dB | 500 of 500, worst 0.057 dB | `make test` (`top_accept`), `make model` |
+| latency, last row beat to record WLAST | 4,600 cycles | 3,777 to 3,846 cycles, bound 3,974 | `make test` (`top_accept`, `top`) |
+| request period, full queue, 64-cycle memory, four reads | 4,800 cycles | 3,630 cycles | `make test` (`top_accept`) |
+| records bit-exact against the model | all | 500 trials and the directed set, also under random backpressure | `make test` (`top_accept`, `top`, `top_stress`) |
+| image rejection after correction, 2^16-sample windows | 45 dB | 53.6 to 63.7 dB on 16 channels, 1.528 and 30 degrees and a sweep to 35 degrees | `make test` (`iqc_top`) |
+| lane results against SoftFloat `mulAdd` where one product is zero | all match | 1,000,000 of 1,000,000 | `make test` (`cfma`) |
+| reciprocal and rsqrt correctly rounded | all | 25.3 million results, three full significand sweeps | `make test` (`sfu`) |
+
+The precision study uses a loading factor of 0.01. With less loading the
+bit-exact model still meets 95 %, with 499 of 500 hits and a worst power
+error of 0.40 dB at 0.001, and 490 of 500 and 0.80 dB at 0.0001
+(`dv/model/precision.py --lam`, the script behind `make model`).
 
 ## Known issues
+
+Each line is a check that is not met or not built, with its reason.
+
+- `make coverage` is not built, so the 90 % line and branch coverage target
+  and the test plan's cover points are not measured.
+- `make pnr` is not built. No layout, hold check at the fast corner, or
+  gate-level test of the synthesized netlist from unknown state in Icarus has
+  been run.
+- The proofs of `make formal` cover units one at a time. The tag path through
+  the whole top is proved at every unit boundary, not as one model, and the
+  latency bound is composed from the unit phase proofs by the argument in
+  `doc/verification.rst`. The properties of the proof harnesses run in
+  SymbiYosys only, not also as concurrent assertions in Verilator.
+- `make lint elab test` took 13.5 minutes on 8 cores while other builds ran,
+  above the ten-minute aim, and the full CI command about twice that.
+- A nonfinite D cannot arise from 16-bit samples once the gain check has
+  passed, so the solver's nonfinite-D path is tested by forcing its internal
+  register in the `sfu` unit test.
+- The lane overflow status cannot be set by any lane operation (see the
+  specification, Lane arithmetic), so the `lane_overflow` record flag is
+  never set and its fold is untested.
+- The result writer has one record in flight at a time, so a slow write
+  response delays the next record's address.
+
