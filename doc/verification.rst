@@ -181,6 +181,73 @@ below.
      - stays writable and readable, since only ``TAB_DATA`` reaches a
        table; ``TAB_DATA`` gives PSLVERR without advancing
 
+Tests
+-----
+
+``make test`` runs the programs of ``dv/tb/tests.list``. Each is
+self-checking, starts from random initial state with assertions on, has a
+cycle watchdog and ends with ``TEST PASSED`` only when every check passed.
+Unit testbenches take their expected values from small exact references
+beside them (``dv/tb/gen_*_vectors.py``), which were written from the
+specification and cross-checked against the model. The top-level programs
+use the model's files.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Scope
+   * - ``cfma``
+     - directed operand classes, random operations and SoftFloat ``mulAdd``
+       cases on all lanes and both ports, latency on every cycle
+   * - ``sfu``
+     - every exponent and class, three full significand sweeps, port
+       priority, solver cases for every reject reason
+   * - ``cov``, ``cov_proof``, ``cov_lanes``, ``cov_fp``
+     - normalized matrix, exponent, floor and flags bit for bit, including
+       the mirror-pair case, and the binary32 datapath alone
+   * - ``chol``, ``chol_proof``
+     - every rsqrt, pivot pair, store write-back, substitution issue and
+       denominator, clamps and resets
+   * - ``spec``, ``spec_proof``
+     - peak rule, ties, flat minima, edges, NaN, record timing
+   * - ``ctl``, ``ctl_proof``
+     - every register and access rule, push rules, ring wrap and full wait,
+       interrupts, reset between push words
+   * - ``snap``, ``snap_proof``
+     - AXI bursts and outstanding limit under backpressure and errors,
+       calibration bit for bit
+   * - ``iqc``
+     - corrector pipeline cycle by cycle, discards, windows broken by
+       sequence errors, swaps and overrun
+   * - ``model``
+     - self-test of the model against SoftFloat and exact checks
+   * - ``top``, ``top_stress``, ``top_proof``
+     - the model's directed host script bit for bit, twice under random
+       backpressure, and at proof size
+   * - ``top_accept``
+     - the 500 trials, latency and request period
+   * - ``top_corners``
+     - flagged rows, error responses, full queue and ring, refusals, resets
+       in mid-traffic and around the push words
+   * - ``iqc_top``, ``iqc_top_w18``, ``iqc_top_corners``
+     - corrected stream bit for bit, image rejection, W = 18, reject reasons,
+       missing chirp marker, window size changes, sequence errors,
+       backpressure and resets
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds one-line faults on lines drawn once by
+``scripts/mutants.py`` across the units, half in control logic, each with its
+old text, new text and the test that must catch it. The lines were drawn by a
+fixed-seed shuffle of the candidate lines, and each fault is picked from a
+fixed list of operators. ``make mutants`` applies every row to a copy and runs
+its test. Rows that do not build are moved to ``removed.tsv`` with the reason,
+and later draws only add rows. A surviving row is either proved equivalent
+with eqy (``equivalent.tsv``) or waived with its reason (``waivers.tsv``, at
+most two).
+
 Vector files
 ------------
 

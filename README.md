@@ -58,7 +58,8 @@ into Capon angle spectra with bit-reproducible covariance.
 | `dv/model/` | Python transaction model and float64 Capon reference |
 | `dv/tb/` | unit and top-level testbenches, `tests.list` |
 | `dv/tests/cases/` | inputs written by the project |
-| `dv/mutants/` | mutant table and waivers |
+| `dv/mutants/` | mutant table, equivalence proof and waivers |
+| `dv/formal/` | SymbiYosys proofs and their harnesses |
 | `doc/` | specification, interface, microarchitecture, verification, review |
 | `syn/` | OpenROAD flow configuration and constraints |
 | `sw/` | C register header, generated from `doc/interface.rst` |
