@@ -158,7 +158,9 @@ module hk_cov
   // One read and one write port per bank, owned in turn by the accumulation,
   // the averaging passes and the Cholesky port. A read port addresses a slot
   // combinationally, and the word is registered for the passes and Cholesky.
-  cf32_t                                store_q      [HK_LANES][SLOTS];
+  // The store is packed so that synthesis builds it from flops rather than
+  // refusing it as one large memory.
+  cf32_t [ HK_LANES-1:0][    SLOTS-1:0] store_q;
   logic                                 fb_phase;
   logic                                 chol_phase;
   logic  [ HK_LANES-1:0]                acc_we;
