@@ -251,6 +251,9 @@ def run(work, jobs, all_rows, ids=None):
             if line.strip():
                 key, reason = line.split("\t", 1)
                 waived[key] = reason
+    equivalent = set()
+    if EQUIVALENT.exists():
+        equivalent = {line.split("\t")[0] for line in EQUIVALENT.read_text().splitlines()[1:] if line.strip()}
     if len(waived) > MAX_WAIVED:
         print(f"mutants: {len(waived)} waivers, at most {MAX_WAIVED} allowed")
         return 1
@@ -262,6 +265,8 @@ def run(work, jobs, all_rows, ids=None):
             if outcome != "killed":
                 if row["id"] in waived:
                     note = f" (waived: {waived[row['id']]})"
+                elif row["id"] in equivalent and outcome == "survived":
+                    note = " (listed as equivalent, proved by the prove step)"
                 else:
                     bad += 1
             print(f"MUTANT {row['id']:>3} {row['test']:<6} {row['file']}:{row['line']} {outcome}{note}")
