@@ -1,6 +1,6 @@
 export PLATFORM      = asap7
-export DESIGN_NAME   = hk_rsp
-export DESIGN_NICKNAME = hk_rsp
+export DESIGN_NAME  ?= hk_rsp
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 
 export HK_ROOT      ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export VERILOG_FILES = $(shell sed -n 's|^rtl/|$(HK_ROOT)/rtl/|p' $(HK_ROOT)/rtl/hk_rsp.f)
@@ -11,6 +11,11 @@ export SDC_FILE      = $(HK_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS    = -noabc
 export SYNTH_HIERARCHICAL = 1
+# Every unit stays a module of its own, also where its own logic is below the
+# flow's keep size, so that cell counts are reported per unit.
+ifeq ($(DESIGN_NAME),hk_rsp)
+export SYNTH_KEEP_MODULES = $(foreach unit,ctl snap cov cfma chol spec sfu iqc,hk_$(unit)$$hk_rsp.u_$(unit))
+endif
 export ADDER_MAP_FILE :=
 
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
