@@ -228,6 +228,8 @@ def prove(work):
                                 cwd=target, capture_output=True, text=True, timeout=1800)
         proved = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
         print(f"EQUIV {key} {top} {'proved' if proved else 'NOT PROVED'} ({reason})")
+        if not proved:
+            print("\n".join((result.stdout + result.stderr).splitlines()[-10:]))
         failed += 0 if proved else 1
     print(f"equivalence: {len(listed) - failed} passed, {failed} failed")
     return 1 if failed else 0
@@ -289,12 +291,12 @@ def main():
     if args.command == "add":
         return add(args.count, kind_only=args.kind)
     if args.command == "prove":
-        return prove(Path(args.work))
+        return prove(Path(args.work).resolve())
     if args.command == "list":
         for rel, number, kind, code, _ in candidates():
             print(f"{kind}\t{rel}:{number}\t{code.strip()}")
         return 0
-    return run(Path(args.work), args.jobs, args.all, args.ids)
+    return run(Path(args.work).resolve(), args.jobs, args.all, args.ids)
 
 
 if __name__ == "__main__":
