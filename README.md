@@ -128,7 +128,7 @@ Each line is a check that is not met or not built, with its reason.
   `doc/verification.rst`. The properties of the proof harnesses run in
   SymbiYosys only, not also as concurrent assertions in Verilator.
 - `make lint elab test` took 13.5 minutes on 8 cores while other builds ran,
-  above the ten-minute aim, and the full CI command about twice that.
+  above the ten-minute aim. The full CI command took 21.9 minutes.
 - A nonfinite D cannot arise from 16-bit samples once the gain check has
   passed, so the solver's nonfinite-D path is tested by forcing its internal
   register in the `sfu` unit test.
