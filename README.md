@@ -100,7 +100,7 @@ make lint elab test formal mutants
 | image rejection after correction, 2^16-sample windows | 45 dB | 53.6 to 63.7 dB on 16 channels, 1.528 and 30 degrees and a sweep to 35 degrees | `make test` (`iqc_top`) |
 | lane results against SoftFloat `mulAdd` where one product is zero | all match | 1,000,000 of 1,000,000 | `make test` (`cfma`) |
 | reciprocal and rsqrt correctly rounded | all | 25.3 million results, three full significand sweeps | `make test` (`sfu`) |
-| setup slack at 2,500 ps, slow corner, after synthesis and fanout buffering, before placement | 0 ps or more | 621 ps worst, about 653,000 cells at production size | `make synth` |
+| setup slack at 2,500 ps, slow corner, after synthesis and pre-placement fanout buffering | 0 ps or more | 409 ps worst (solver in `hk_sfu`), 628,357 cells at production size | `make synth` |
 
 The precision study uses a loading factor of 0.01. With less loading the
 bit-exact model still meets 95 %, with 499 of 500 hits and a worst power
@@ -115,13 +115,19 @@ Each line is a check that is not met or not built, with its reason.
   and the test plan's cover points are not measured.
 - `make pnr` is not built. No layout, hold check at the fast corner, or
   gate-level test of the synthesized netlist from unknown state in Icarus has
-  been run. The full design is about 653,000 cells, well past the 40,000
+  been run. The full design is 628,357 cells, well past the 40,000
   cells at which layout has to go unit by unit or at reduced size.
 - `make synth` times data pins before placement with ideal clocks and wire
   load models, so its slack does not include placement, wires or the clock
-  tree. Hold is not checked there (202 endpoints show up to 49 ps of hold
-  violation with ideal clocks, which clock tree synthesis and hold repair
-  address in layout).
+  tree. The 409 ps figure is taken after `repair_design -pre_placement`
+  buffers the nets that synthesis left unbuffered. Without that step one
+  net, the row select `build_row_q[0]` in `hk_chol_subst` that fans out to
+  the `wmask_in` pins of the eight z register files, shows -12,817 ps, so
+  the result depends on layout buffering that net. Hold is not checked
+  (236 input endpoints show up to 49 ps of hold violation with ideal
+  clocks). Timed alone with the same port budgets, `hk_cfma` misses by
+  123 ps on paths from its operand ports, which in the full design come
+  from registers and pass.
 - The proofs of `make formal` cover units one at a time. The tag path through
   the whole top is proved at every unit boundary, not as one model, and the
   latency bound is composed from the unit phase proofs by the argument in
