@@ -405,22 +405,30 @@ We prove the ordering, ownership, nothing-lost and bounded-time properties of
 the block with SymbiYosys at the proof size (``HK_PROOF_SIZE``: four-element
 subarrays, two lanes, eight angles). Each proof is one file
 ``dv/formal/NAME.sby`` and a harness ``dv/formal/fv_UNIT.sv`` that
-instantiates a single unit, assumes reset in the first cycle and adds ghost
-logic. Yosys reads the sources with ``read_slang -DHK_FORMAL
+instantiates a single unit next to its property module
+``dv/formal/fv_UNIT_check.sv``, assumes reset in the first cycle and drives
+the unit's free inputs. The property module has inputs only. It holds the
+ghost logic, the properties and the inductive strengthening, and the same
+module is bound into the testbenches (see Proof properties in simulation
+below). Yosys reads the sources with ``read_slang -DHK_FORMAL
 -DHK_PROOF_SIZE``, so the units' one-expression ``HK_PROVE`` lines are proved
-together with the harness properties, while ``HK_ASSERT`` stays with
+together with the property modules, while ``HK_ASSERT`` stays with
 simulation. ``make formal`` runs ``scripts/run_formal.sh``, which starts every
 proof at once (eight jobs, work folders in the build folder), prints one line
 per proof with its engine and bound and ends with ``N passed, N failed``. A
 proof that ends undecided or with an error is counted as failed.
 
 An input that the harness does not drive is free in every cycle, so operand
-values, table words, solver outputs and special-function results take any
-value. Where a unit relies on a neighbour, the harness states the neighbour's
-rule as an assumption, and the table below says which proof covers that rule.
-The proofs by k-induction carry strengthening assertions that tie the ghost
-state to the unit's own registers. They are proved like the others, but they
-name internal registers and must follow when those are renamed.
+values, table words, window elements, solver outputs and special-function
+results take any value. Where a unit relies on a neighbour, the property
+module states the neighbour's rule with ``FV_ENV`` (``dv/formal/fv_env.svh``),
+which is an assumption in the proof and an assertion in simulation, and the
+table below says which proof covers that rule. Every property is written in
+the one-expression form of ``HK_PROVE``, which both tools check. The proofs
+by k-induction carry strengthening assertions that tie the ghost state to the
+unit's own registers. They are proved like the others and run in simulation
+too, where the property module reads those registers through its ports. They
+must follow when the registers are renamed.
 
 .. list-table::
    :header-rows: 1
@@ -446,8 +454,8 @@ name internal registers and must follow when those are renamed.
        coefficients on ``coef_o`` change only at the end of a cycle in which a
        chirp-marked channel 0 sample is in the input register, and then
        become the pending set if the solver accepted that channel.
-       ``pending_o`` follows the model. The solver side is free. The unit's
-       ``p_swap_only_at_chirp`` is included.
+       ``pending_o`` follows the model. The solver side is free. The unit's own
+       ``HK_PROVE`` line on the swap is included.
      - smtbmc yices
      - unbounded, k-induction depth 3
      - 29 s
@@ -523,31 +531,35 @@ proofs in parallel on eight cores, 1 minute 40 seconds in all.
 Accumulation order
 ~~~~~~~~~~~~~~~~~~
 
-The ``cov_order`` harness codes row element ``i`` of the ``r``-th row taken
-as ``re = i`` and ``im = r``, following the window contract of the
-microarchitecture note, so every lane operand names its snapshot. A lane
-stand-in delays each operation by six cycles and returns a result whose real
-part is the pair of operand codes and whose imaginary part is the addend's
-imaginary part plus one, so the result counts the links of its chain.
-Cholesky-owned results with free contents are injected into every lane cycle
-without a covariance result, and the Cholesky stand-in reads and writes the store
-freely while it owns it and releases the lanes at any time after the
-hand-over. The averaging unit ``hk_cov_fb`` is cut, so its outputs are free.
-For one element, chosen freely among the ``E`` elements and held, we prove:
+The ``cov_order`` harness gives ``hk_cov`` a free row window and a lane
+stand-in that returns each operation six cycles after its issue with a free
+result value. Cholesky-owned results with free contents are injected into
+every lane cycle without a covariance result, and the Cholesky side reads and
+writes the store freely while it owns it and releases the lanes at any time
+after the hand-over. The averaging unit ``hk_cov_fb`` is cut, so its outputs
+are free. The property module counts the window shifts since the row was
+taken and keeps the window of the previous cycle, because an operation is
+issued one cycle after its operands are read. For one element, chosen freely
+among the ``E`` elements and held, we prove:
 
 * the ``s``-th issue to the element in a request carries window elements
   ``s+m`` and ``s+n`` of the current row, opcode ``LOP_MACC`` and the
   covariance owner tag, and there are no more than ``S`` of them;
-* its addend is +0 for ``s = 0`` and otherwise exactly the result of issue
-  ``s-1``, as the store returns it;
+* its addend is +0 for ``s = 0`` and otherwise exactly the value that the
+  lanes returned for issue ``s-1``, as the store gives it back;
 * ``HK_COV_CYCLES - 1`` cycles after the start, in the cycle the averaging
-  passes begin, the element's store slot holds the result of issue ``S-1``
-  and exactly ``S`` issues were made;
+  passes begin, exactly ``S`` issues were made, all ``S`` results came back
+  and the element's store slot holds the last of them;
 * no lane issues to a slot that holds no element.
 
 So each element's accumulations reach the store once per request and in
 ascending snapshot order, whatever the results in flight of the previous
-owner.
+owner. Because the window and the results are free, a result that is lost,
+repeated or read from the wrong slot shows as a wrong addend. One
+strengthening assertion (``FlightCount``) stays in the harness, because it
+names the stand-in's own pipeline: the stand-in holds an operation of the
+watched element exactly while the property module counts it as issued and
+not yet returned.
 
 Request order
 ~~~~~~~~~~~~~
@@ -589,7 +601,7 @@ phase proofs. At the proof size the constants are:
      - Cycles
      - Proof
    * - last R beat to row offered, ``HK_CAL_CYCLES``
-     - 13, exactly
+     - 16, exactly
      - ``snap_timing``
    * - row offered to covariance start, ``HK_FETCH_LEAD``
      - below 192
@@ -607,7 +619,7 @@ phase proofs. At the proof size the constants are:
      - at most 8
      - ``writer_timing``
    * - total, ``HK_LATENCY_BOUND``
-     - at most 579
+     - at most 582
      -
 
 The second row composes three proofs. A row is fetched only when
@@ -622,6 +634,66 @@ specification's conditions: a free result credit (the ring not full), AWREADY
 and WREADY high, and the write response of the previous record received
 before the next record is ready. Every proof in the table is unbounded, so
 no depth limits the bound.
+
+Proof properties in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every property module is bound with ``bind`` into each testbench that drives
+its unit, at the unit's testbench and at the top level, where the binds sit in
+``dv/tb/top/hk_tb_binds.sv``. So ``make test`` checks each proved property,
+each strengthening assertion except ``FlightCount`` and each neighbour rule on
+the traffic of the tests, at production size and at the proof size, through
+resets in mid-traffic. A failing property or rule stops the test with an
+assertion error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property module
+     - Bound in
+     - Simulation form
+   * - ``fv_cfma_check``
+     - ``cfma``, ``chol``, ``chol_proof``, ``cov_lanes``, top-level tests
+     - as proved
+   * - ``fv_iqc_check``
+     - ``iqc``, top-level tests
+     - models every channel and checks ``coef_o`` for whichever channel the
+       host selects, where the proof watches one free channel held on
+       ``coef_sel_i``
+   * - ``fv_cov_check``
+     - ``cov``, ``cov_proof``, ``cov_lanes``, top-level tests
+     - watches every element of every request, where the proof watches one
+       free element
+   * - ``fv_ctl_check``
+     - ``ctl``, ``ctl_proof``, top-level tests
+     - the watched push is drawn with ``$urandom`` at reset and drawn again
+       among the next pushes each time it is popped, where the proof holds
+       one free push
+   * - ``fv_chol_check``
+     - ``chol``, ``chol_proof``, top-level tests
+     - as proved
+   * - ``fv_snap_check``
+     - ``snap``, ``snap_proof``, top-level tests
+     - as proved
+   * - ``fv_spec_check``
+     - ``spec``, ``spec_proof``, top-level tests
+     - as proved. The unit testbench binds it with ``CHECK_ENV`` off, because
+       it presents chains in random order, with a changing context and closer
+       than one lane occupancy, which the unit accepts but ``hk_chol`` never
+       produces. The top-level tests assert those rules.
+   * - ``fv_writer_check``
+     - ``ctl``, ``ctl_proof``, top-level tests
+     - the watched record is drawn as for ``fv_ctl_check``. The write-time
+       bound is checked for every record that reaches an idle writer and
+       whose path stays clear (AWREADY or WREADY high whenever the matching
+       valid is, and room in the ring), which the proof has in every cycle.
+       The strengthening that fixes the writer's state pattern holds after a
+       cycle with both ready signals high.
+
+No property had to be rewritten for Verilator. Every harness property was
+already one expression, and none uses ``or`` of sequences, ``within`` or
+``[->N]``. The forms above differ from the proof only in how a watched value
+is chosen and in the writer's ready condition, which the proof ties high.
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -672,5 +744,3 @@ Not proved
   a result depends only on its own operation was tried as a bounded
   comparison of two lanes and did not finish in ten minutes.
 * The tag path through ``hk_rsp`` as one model, as said above.
-* The harness properties are run by SymbiYosys only. They are not run in
-  Verilator, and only the units' ``HK_PROVE`` lines run in both.

@@ -30,11 +30,11 @@ module fv_iqc
     watch_q <= watch_q;
   end
 
-  reset_first :
+  ResetFirst :
   assume property (@(posedge clk_i) rst_ni == !first_q);
 
   // ---------------------------------------------------------------------------
-  // DESIGN
+  // DESIGN AND PROPERTIES
   // ---------------------------------------------------------------------------
   logic                             tvalid;
   logic        [ 2*HK_SAMPLE_W-1:0] tdata;
@@ -75,85 +75,27 @@ module fv_iqc
       .solve_busy_i   (solve_busy_i)
   );
 
-  // ---------------------------------------------------------------------------
-  // PORT-LEVEL MODEL OF THE WATCHED CHANNEL
-  // ---------------------------------------------------------------------------
-  // A chirp-marked channel 0 sample on the ports is in the input register one
-  // cycle later, and the pending set becomes active at the end of that cycle.
-  logic      chirp_in_register_q;
-  logic      reported;
-  iqc_coef_t reported_coef;
-  logic      seen_q;
-  logic      accepted_q;
-  iqc_coef_t coef_q;
-  logic      pending_q;
-  logic      pending_ok_q;
-  iqc_coef_t pending_coef_q;
-  iqc_coef_t active_q;
-  logic      swap;
-
-  assign reported = solve_valid_i && solve_i.chan == watch_q;
-  assign reported_coef = reported ? solve_i.coef : coef_q;
-  assign swap = chirp_in_register_q && pending_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chirp_in_register_q <= 1'b0;
-      seen_q              <= 1'b0;
-      accepted_q          <= 1'b0;
-      coef_q              <= '0;
-      pending_q           <= 1'b0;
-      pending_ok_q        <= 1'b0;
-      pending_coef_q      <= '0;
-      active_q            <= HK_COEF_IDENTITY;
-    end else begin
-      chirp_in_register_q <= adc_valid_i && adc_chirp_i && adc_channel_i == '0;
-      coef_q <= reported_coef;
-      if (solve_done_i) begin
-        seen_q         <= 1'b0;
-        pending_ok_q   <= reported ? solve_i.reason == REJ_NONE : seen_q && accepted_q;
-        pending_coef_q <= reported_coef;
-      end else if (reported) begin
-        seen_q     <= 1'b1;
-        accepted_q <= solve_i.reason == REJ_NONE;
-      end
-      pending_q <= (pending_q && !swap) || solve_done_i;
-      if (swap && pending_ok_q) begin
-        active_q <= pending_coef_q;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // PROPERTIES
-  // ---------------------------------------------------------------------------
-  coef_follows_swap_rule :
-  assert property (@(posedge clk_i) !rst_ni || coef == active_q);
-  pending_flag :
-  assert property (@(posedge clk_i) !rst_ni || pending == pending_q);
-
-  // ---------------------------------------------------------------------------
-  // INDUCTIVE STRENGTHENING
-  // ---------------------------------------------------------------------------
-  // The model state of the watched channel matches the unit's own registers,
-  // which makes the two properties above provable by one-step induction.
-  chirp_register :
-  assert property (@(posedge clk_i)
-      !rst_ni || chirp_in_register_q == (u_dut.ingest_valid_q && u_dut.ingest_chirp_q &&
-                                         u_dut.ingest_channel_q == '0));
-  active_register :
-  assert property (@(posedge clk_i) !rst_ni || u_dut.active_q[watch_q] == active_q);
-  pending_mask :
-  assert property (@(posedge clk_i) !rst_ni || u_dut.pend_mask_q[watch_q] == pending_ok_q);
-  pending_value :
-  assert property (@(posedge clk_i)
-      !rst_ni || !pending_ok_q || u_dut.pend_coef_q[watch_q] == pending_coef_q);
-  collected_seen :
-  assert property (@(posedge clk_i) !rst_ni || u_dut.collect_seen_q[watch_q] == seen_q);
-  collected_reason :
-  assert property (@(posedge clk_i)
-      !rst_ni || !seen_q || (u_dut.collect_reason_q[watch_q] == REJ_NONE) == accepted_q);
-  collected_value :
-  assert property (@(posedge clk_i) !rst_ni || !seen_q || u_dut.collect_coef_q[watch_q] == coef_q);
+  fv_iqc_check u_check (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .adc_valid_i     (adc_valid_i),
+      .adc_channel_i   (adc_channel_i),
+      .adc_chirp_i     (adc_chirp_i),
+      .pending_i       (pending),
+      .coef_sel_i      (watch_q),
+      .coef_i          (coef),
+      .solve_valid_i   (solve_valid_i),
+      .solve_i         (solve_i),
+      .solve_done_i    (solve_done_i),
+      .ingest_valid_i  (u_dut.ingest_valid_q),
+      .ingest_chirp_i  (u_dut.ingest_chirp_q),
+      .ingest_channel_i(u_dut.ingest_channel_q),
+      .active_i        (u_dut.active_q),
+      .pend_mask_i     (u_dut.pend_mask_q),
+      .pend_coef_i     (u_dut.pend_coef_q),
+      .collect_seen_i  (u_dut.collect_seen_q),
+      .collect_reason_i(u_dut.collect_reason_q),
+      .collect_coef_i  (u_dut.collect_coef_q)
+  );
 
 endmodule

@@ -18,21 +18,20 @@ module fv_snap
     input logic                          row_done_i
 );
 
-  localparam int unsigned TIME_W = 10;
-  localparam int unsigned BEAT_W = 8;
-
   // ---------------------------------------------------------------------------
   // RESET
   // ---------------------------------------------------------------------------
+  // R beats, row takes and row frees follow the rules that the property module
+  // assumes. Their timing, data and responses are free.
   logic first_q = 1'b1;
 
   always_ff @(posedge clk_i) first_q <= 1'b0;
 
-  reset_first :
+  ResetFirst :
   assume property (@(posedge clk_i) rst_ni == !first_q);
 
   // ---------------------------------------------------------------------------
-  // DESIGN
+  // DESIGN AND PROPERTIES
   // ---------------------------------------------------------------------------
   logic                       req_pop;
   logic                       arvalid;
@@ -83,103 +82,22 @@ module fv_snap
       .row_done_i     (row_done_i)
   );
 
-  // ---------------------------------------------------------------------------
-  // MEMORY AND COVARIANCE STAND-INS
-  // ---------------------------------------------------------------------------
-  // R beats answer accepted bursts in order, with RLAST on the last beat of
-  // each, at any pace. A row is taken only while it is offered and freed only
-  // after it was taken.
-  logic [BEAT_W-1:0] bursts_open_q;
-  logic [BEAT_W-1:0] burst_beat_q;
-  logic              ar_fire;
-  logic              r_fire;
-  logic              in_use_q;
-
-  assign ar_fire = arvalid && m_axi_arready_i;
-  assign r_fire  = m_axi_rvalid_i && rready;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bursts_open_q <= '0;
-      burst_beat_q  <= '0;
-      in_use_q      <= 1'b0;
-    end else begin
-      bursts_open_q <= bursts_open_q + BEAT_W'(ar_fire) - BEAT_W'(r_fire && m_axi_rlast_i);
-      if (r_fire) begin
-        burst_beat_q <= m_axi_rlast_i ? '0 : burst_beat_q + 1'b1;
-      end
-      if (row_take_i) begin
-        in_use_q <= 1'b1;
-      end else if (row_done_i) begin
-        in_use_q <= 1'b0;
-      end
-    end
-  end
-
-  r_after_ar :
-  assume property (@(posedge clk_i) !m_axi_rvalid_i || bursts_open_q != '0);
-  r_last_beat :
-  assume property (@(posedge clk_i)
-      !m_axi_rvalid_i || m_axi_rlast_i == (burst_beat_q == BEAT_W'(HK_BURST_BEATS - 1)));
-  take_offered_row :
-  assume property (@(posedge clk_i) !row_take_i || row_valid);
-  done_after_take :
-  assume property (@(posedge clk_i) !row_done_i || (in_use_q && !row_take_i));
-
-  // ---------------------------------------------------------------------------
-  // GHOST ROW
-  // ---------------------------------------------------------------------------
-  logic                   fetching_q;
-  logic      [BEAT_W-1:0] beats_q;
-  logic                   beats_done_q;
-  logic      [TIME_W-1:0] since_last_q;
-  req_desc_t              popped_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fetching_q   <= 1'b0;
-      beats_q      <= '0;
-      beats_done_q <= 1'b0;
-      since_last_q <= '0;
-      popped_q     <= '0;
-    end else begin
-      if (req_pop) begin
-        fetching_q   <= 1'b1;
-        beats_q      <= '0;
-        beats_done_q <= 1'b0;
-        popped_q     <= req_i;
-      end else if (fetching_q && row_valid) begin
-        fetching_q <= 1'b0;
-      end
-      if (!req_pop && r_fire) begin
-        beats_q <= beats_q + 1'b1;
-        if (beats_q == BEAT_W'(HK_ROW_BEATS - 1)) begin
-          beats_done_q <= 1'b1;
-          since_last_q <= TIME_W'(1);
-        end
-      end else if (since_last_q != '1) begin
-        since_last_q <= since_last_q + 1'b1;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // PROPERTIES
-  // ---------------------------------------------------------------------------
-  pop_gate :
-  assert property (@(posedge clk_i)
-      !rst_ni || !req_pop ||
-      (req_valid_i && lane_left_i <= HK_COUNT_W'(HK_FETCH_LEAD) && !row_valid && !fetching_q));
-  beats_only_while_fetching :
-  assert property (@(posedge clk_i) !rst_ni || !r_fire || (fetching_q && !beats_done_q));
-  row_ready_after_calibration :
-  assert property (@(posedge clk_i)
-      !rst_ni || !fetching_q ||
-      row_valid == (beats_done_q && since_last_q == TIME_W'(HK_CAL_CYCLES)));
-  row_context :
-  assert property (@(posedge clk_i)
-      !rst_ni || !(fetching_q && row_valid) ||
-      (row_ctx.tag == popped_q.tag && row_ctx.cell_idx == popped_q.cell_idx &&
-       row_ctx.lambda == popped_q.lambda));
+  fv_snap_check u_check (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_valid_i(req_valid_i),
+      .req_i      (req_i),
+      .req_pop_i  (req_pop),
+      .lane_left_i(lane_left_i),
+      .arvalid_i  (arvalid),
+      .arready_i  (m_axi_arready_i),
+      .rvalid_i   (m_axi_rvalid_i),
+      .rready_i   (rready),
+      .rlast_i    (m_axi_rlast_i),
+      .row_valid_i(row_valid),
+      .row_ctx_i  (row_ctx),
+      .row_take_i (row_take_i),
+      .row_done_i (row_done_i)
+  );
 
 endmodule

@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/formal
 rtl/hk_pkg.sv
 rtl/hk_ram_1r1w.sv
 rtl/hk_cfma_lzc.sv
@@ -14,4 +15,6 @@ rtl/hk_chol_factor.sv
 rtl/hk_chol_chains.sv
 rtl/hk_chol_subst.sv
 rtl/hk_chol.sv
+dv/formal/fv_cfma_check.sv
+dv/formal/fv_chol_check.sv
 dv/tb/tb_chol.sv

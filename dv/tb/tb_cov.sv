@@ -712,3 +712,38 @@ module tb_cov;
   end
 
 endmodule
+
+// Proof properties of the covariance unit, checked in simulation too
+bind hk_cov fv_cov_check u_fv_cov_check (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .row_valid_i    (row_valid_i),
+    .row_ctx_i      (row_ctx_i),
+    .row_take_i     (row_take_o),
+    .win_shift_i    (win_shift_o),
+    .win_i          (win_i),
+    .credit_ok_i    (credit_ok_i),
+    .credit_take_i  (credit_take_o),
+    .lane_start_i   (lane_start_o),
+    .lane_op_i      (lane_op_o),
+    .lane_res_i     (lane_res_i),
+    .lanes_release_i(lanes_release_i),
+    .chol_start_i   (chol_start_o),
+    .chol_ctx_i     (chol_ctx_o),
+    .chol_store_i   (chol_store_i),
+    .state_i        (state_q),
+    .snap_i         (32'(snap_q)),
+    .period_i       (32'(period_q)),
+    .drain_i        (32'(drain_q)),
+    .store_i        (store_q)
+);
+
+`ifdef TB_COV_REAL_LANES
+bind hk_cfma fv_cfma_check u_fv_cfma_check (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .cov_op_i (cov_op_i),
+    .chol_op_i(chol_op_i),
+    .res_i    (res_o)
+);
+`endif

@@ -1,5 +1,6 @@
 +define+TB_COV_REAL_LANES
 +incdir+rtl
++incdir+dv/formal
 rtl/hk_pkg.sv
 rtl/hk_cfma_lzc.sv
 rtl/hk_cfma_real.sv
@@ -10,5 +11,7 @@ rtl/hk_cov_fadd.sv
 rtl/hk_cov_fmul.sv
 rtl/hk_cov_fb.sv
 rtl/hk_cov.sv
+dv/formal/fv_cfma_check.sv
+dv/formal/fv_cov_check.sv
 dv/tb/tb_cov.sv
 dv/tb/tb_cov_lanes.sv

@@ -1,6 +1,8 @@
 +incdir+rtl
++incdir+dv/formal
 rtl/hk_pkg.sv
 rtl/hk_ram_1r1w.sv
 rtl/hk_iqc_moments.sv
 rtl/hk_iqc.sv
+dv/formal/fv_iqc_check.sv
 dv/tb/tb_iqc.sv

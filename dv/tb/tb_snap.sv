@@ -665,3 +665,27 @@ module tb_snap;
   end
 
 endmodule
+
+// Proof properties of the row fetch, checked in simulation too. A lazy
+// consumer here frees its row in the cycle it takes the next one, which the
+// unit allows but hk_cov never does, so that rule of the proof is not
+// asserted here.
+bind hk_snap fv_snap_check #(
+    .CHECK_DONE_AFTER_TAKE(1'b0)
+) u_fv_snap_check (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_valid_i(req_valid_i),
+    .req_i      (req_i),
+    .req_pop_i  (req_pop_o),
+    .lane_left_i(lane_left_i),
+    .arvalid_i  (m_axi_arvalid_o),
+    .arready_i  (m_axi_arready_i),
+    .rvalid_i   (m_axi_rvalid_i),
+    .rready_i   (m_axi_rready_o),
+    .rlast_i    (m_axi_rlast_i),
+    .row_valid_i(row_valid_o),
+    .row_ctx_i  (row_ctx_o),
+    .row_take_i (row_take_i),
+    .row_done_i (row_done_i)
+);

@@ -459,3 +459,20 @@ module tb_spec;
   end
 
 endmodule
+
+// Proof properties of the spectrum unit, checked in simulation too. The
+// testbench presents chains in random order, with a changing context and
+// closer than one lane occupancy, which the unit allows but hk_chol never
+// does, so the Cholesky side's burst rules are not asserted here.
+bind hk_spec fv_spec_check #(
+    .CHECK_ENV(1'b0)
+) u_fv_spec_check (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .den_valid_i(den_valid_i),
+    .den_chain_i(den_chain_i),
+    .den_last_i (den_last_i),
+    .den_ctx_i  (den_ctx_i),
+    .res_valid_i(res_valid_o),
+    .res_i      (res_o)
+);
