@@ -549,7 +549,10 @@ among the ``E`` elements and held, we prove:
   lanes returned for issue ``s-1``, as the store gives it back;
 * ``HK_COV_CYCLES - 1`` cycles after the start, in the cycle the averaging
   passes begin, exactly ``S`` issues were made, all ``S`` results came back
-  and the element's store slot holds the last of them;
+  and the element's store slot holds the last of them, except that the last
+  result of slot ``P-1`` may arrive in that cycle and be written at its end
+  (at production size a lane holds ``P`` elements, so this slot exists
+  there);
 * no lane issues to a slot that holds no element.
 
 So each element's accumulations reach the store once per request and in
@@ -566,7 +569,9 @@ Request order
 
 The ``ctl_queue`` harness drives APB as a master that keeps the protocol
 (setup before access, stable signals until PREADY, PENABLE low after a
-completed transfer) and pops at any time the head is valid. A port-level model counts a push
+completed transfer, not required in the first cycle after reset, where a
+transfer begun in reset may go on or be dropped) and pops at any time the
+head is valid. A port-level model counts a push
 when its REQ_PUSH write completes without PSLVERR and keeps the staged row
 address from the last REQ_ADDR write that completed without PSLVERR. The
 result writer is cut. We prove that an accepted push always finds an address

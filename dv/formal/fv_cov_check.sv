@@ -84,7 +84,9 @@ module fv_cov_check
   for (genvar lane = 0; lane < L; lane++) begin : g_chol_store
     `FV_ENV(StoreWhenOwned,
             !(chol_store_i[lane].rd_en || chol_store_i[lane].wr_en) || chol_owns_q)
-    `FV_ENV(StoreSlots, chol_store_i[lane].rd_slot < SLOTS && chol_store_i[lane].wr_slot < SLOTS)
+    `FV_ENV(StoreSlots,
+            (!chol_store_i[lane].rd_en || chol_store_i[lane].rd_slot < SLOTS) &&
+            (!chol_store_i[lane].wr_en || chol_store_i[lane].wr_slot < SLOTS))
   end
 
   // ---------------------------------------------------------------------------
