@@ -2,18 +2,18 @@
 module fv_cov
   import hk_pkg::*;
 (
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input logic                        row_valid_i,
-    input req_ctx_t                    row_ctx_i,
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          row_valid_i,
+    input req_ctx_t                      row_ctx_i,
     input cf16_t        [HK_SUB_LEN-1:0] win_i,
-    input logic                        credit_ok_i,
-    input logic                        lanes_release_i,
-    input store_req_t   [HK_LANES-1:0] chol_store_i,
-    input logic         [HK_LANES-1:0] chol_res_valid_i,
-    input lane_res_t    [HK_LANES-1:0] chol_res_i,
-    input cf32_t        [HK_LANES-1:0] lane_value_i,
-    input lane_status_t [HK_LANES-1:0] lane_status_i
+    input logic                          credit_ok_i,
+    input logic                          lanes_release_i,
+    input store_req_t   [  HK_LANES-1:0] chol_store_i,
+    input logic         [  HK_LANES-1:0] chol_res_valid_i,
+    input lane_res_t    [  HK_LANES-1:0] chol_res_i,
+    input cf32_t        [  HK_LANES-1:0] lane_value_i,
+    input lane_status_t [  HK_LANES-1:0] lane_status_i
 );
 
   localparam int unsigned L = HK_LANES;

@@ -5,28 +5,28 @@ module fv_cov_check
     parameter bit CHECK_ORDER  = 1'b1,  // accumulation order, proof cov_order
     parameter bit CHECK_TIMING = 1'b1   // phase length, proof cov_timing
 ) (
-    input logic                                             clk_i,
-    input logic                                             rst_ni,
-    input logic                                             row_valid_i,
-    input req_ctx_t                                         row_ctx_i,
-    input logic                                             row_take_i,
-    input logic                                             win_shift_i,
-    input cf16_t      [      HK_SUB_LEN-1:0]                win_i,
-    input logic                                             credit_ok_i,
-    input logic                                             credit_take_i,
-    input logic                                             lane_start_i,
-    input lane_op_t   [        HK_LANES-1:0]                lane_op_i,
-    input lane_res_t  [        HK_LANES-1:0]                lane_res_i,
-    input logic                                             lanes_release_i,
-    input logic                                             chol_start_i,
-    input chol_ctx_t                                        chol_ctx_i,
-    input store_req_t [        HK_LANES-1:0]                chol_store_i,
+    input logic                                               clk_i,
+    input logic                                               rst_ni,
+    input logic                                               row_valid_i,
+    input req_ctx_t                                           row_ctx_i,
+    input logic                                               row_take_i,
+    input logic                                               win_shift_i,
+    input cf16_t      [HK_SUB_LEN-1:0]                        win_i,
+    input logic                                               credit_ok_i,
+    input logic                                               credit_take_i,
+    input logic                                               lane_start_i,
+    input lane_op_t   [  HK_LANES-1:0]                        lane_op_i,
+    input lane_res_t  [  HK_LANES-1:0]                        lane_res_i,
+    input logic                                               lanes_release_i,
+    input logic                                               chol_start_i,
+    input chol_ctx_t                                          chol_ctx_i,
+    input store_req_t [  HK_LANES-1:0]                        chol_store_i,
     // unit registers for the inductive strengthening
-    input cov_state_e                                       state_i,
-    input logic       [                31:0]                snap_i,
-    input logic       [                31:0]                period_i,
-    input logic       [                31:0]                drain_i,
-    input cf32_t      [        HK_LANES-1:0][HK_ELEMS_PER_LANE-1:0] store_i
+    input cov_state_e                                         state_i,
+    input logic       [          31:0]                        snap_i,
+    input logic       [          31:0]                        period_i,
+    input logic       [          31:0]                        drain_i,
+    input cf32_t      [  HK_LANES-1:0][HK_ELEMS_PER_LANE-1:0] store_i
 );
 
   `include "hk_assert.svh"
@@ -82,8 +82,7 @@ module fv_cov_check
   `FV_ENV(ReleaseWhenOwned, !lanes_release_i || chol_owns_q)
 
   for (genvar lane = 0; lane < L; lane++) begin : g_chol_store
-    `FV_ENV(StoreWhenOwned,
-            !(chol_store_i[lane].rd_en || chol_store_i[lane].wr_en) || chol_owns_q)
+    `FV_ENV(StoreWhenOwned, !(chol_store_i[lane].rd_en || chol_store_i[lane].wr_en) || chol_owns_q)
     `FV_ENV(StoreSlots,
             (!chol_store_i[lane].rd_en || chol_store_i[lane].rd_slot < SLOTS) &&
             (!chol_store_i[lane].wr_en || chol_store_i[lane].wr_slot < SLOTS))
@@ -113,11 +112,11 @@ module fv_cov_check
     // -------------------------------------------------------------------------
     // The window base counts shifts since the row was taken. An operation is
     // issued one cycle after its operands were read from the window.
-    logic  [    15:0] base_q;
-    logic  [    15:0] base_prev_q;
-    cf16_t [   M-1:0] win_prev_q;
-    logic             accumulating;
-    logic             draining;
+    logic  [ 15:0] base_q;
+    logic  [ 15:0] base_prev_q;
+    cf16_t [M-1:0] win_prev_q;
+    logic          accumulating;
+    logic          draining;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -169,24 +168,25 @@ module fv_cov_check
       assign lane = watch_lane_q;
       assign slot = watch_slot_q;
 
-      WatchExists : assume property (@(posedge clk_i) int'(slot) * L + int'(lane) < HK_ELEMS);
+      WatchExists :
+      assume property (@(posedge clk_i) int'(slot) * L + int'(lane) < HK_ELEMS);
 `else
       assign lane = BANK_W'(index % L);
       assign slot = HK_SLOT_W'(index / L);
 `endif
 
-      logic        [       15:0] row;
-      logic        [       15:0] col;
-      logic                      issue;
-      logic                      result;
-      lane_op_t                  op;
-      logic        [        7:0] issued_q;  // issues to the element in this request
-      logic        [        7:0] returned_q;  // its results back from the lanes
-      cf32_t                     last_result_q;
-      logic        [        7:0] due;
-      logic                      last_slot;
-      logic        [       15:0] row_at;
-      logic        [       15:0] col_at;
+      logic     [15:0] row;
+      logic     [15:0] col;
+      logic            issue;
+      logic            result;
+      lane_op_t        op;
+      logic     [ 7:0] issued_q;  // issues to the element in this request
+      logic     [ 7:0] returned_q;  // its results back from the lanes
+      cf32_t           last_result_q;
+      logic     [ 7:0] due;
+      logic            last_slot;
+      logic     [15:0] row_at;
+      logic     [15:0] col_at;
 
       assign row = 16'(elem_row(int'(slot) * L + int'(lane)));
       assign col = 16'(elem_col(int'(slot) * L + int'(lane)));
@@ -262,9 +262,9 @@ module fv_cov_check
       `HK_PROVE(ResultsFollowIssues,
                 returned_q <= issued_q && issued_q - returned_q <= 8'd1 &&
                 (issued_q == returned_q || accumulating || draining))
-      `HK_PROVE(StoredContent,
-                !(accumulating || draining) || returned_q == '0 ||
-                store_i[lane][slot] == last_result_q)
+      `HK_PROVE(
+          StoredContent,
+          !(accumulating || draining) || returned_q == '0 || store_i[lane][slot] == last_result_q)
     end
   end
 
@@ -282,8 +282,7 @@ module fv_cov_check
       end
     end
 
-    `HK_PROVE(HandoverTiming,
-              chol_start_i == (started_q && since_start_q == TIME_W'(HANDOVER_AT)))
+    `HK_PROVE(HandoverTiming, chol_start_i == (started_q && since_start_q == TIME_W'(HANDOVER_AT)))
     `HK_PROVE(StartPulsesTogether, lane_start_i == row_take_i && lane_start_i == credit_take_i)
     `HK_PROVE(HandoverContext,
               !chol_start_i || (chol_ctx_i.req.tag == taken_ctx_q.tag &&

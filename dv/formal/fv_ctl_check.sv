@@ -2,40 +2,40 @@
 module fv_ctl_check
   import hk_pkg::*;
 (
-    input logic                                           clk_i,
-    input logic                                           rst_ni,
-    input logic                                           psel_i,
-    input logic                                           penable_i,
-    input logic                                           pwrite_i,
-    input logic      [                 HK_APB_ADDR_W-1:0] paddr_i,
-    input logic      [                              31:0] pwdata_i,
-    input logic      [                               3:0] pstrb_i,
-    input logic                                           pready_i,
-    input logic                                           pslverr_i,
-    input logic                                           req_valid_i,
-    input req_desc_t                                      req_i,
-    input logic                                           req_pop_i,
-    input logic                                           credit_ok_i,
-    input logic                                           credit_take_i,
+    input logic                                   clk_i,
+    input logic                                   rst_ni,
+    input logic                                   psel_i,
+    input logic                                   penable_i,
+    input logic                                   pwrite_i,
+    input logic      [         HK_APB_ADDR_W-1:0] paddr_i,
+    input logic      [                      31:0] pwdata_i,
+    input logic      [                       3:0] pstrb_i,
+    input logic                                   pready_i,
+    input logic                                   pslverr_i,
+    input logic                                   req_valid_i,
+    input req_desc_t                              req_i,
+    input logic                                   req_pop_i,
+    input logic                                   credit_ok_i,
+    input logic                                   credit_take_i,
     // unit registers for the inductive strengthening
-    input logic      [       $clog2(HK_QUEUE_DEPTH)-1:0] queue_rd_ptr_i,
-    input logic      [       $clog2(HK_QUEUE_DEPTH)-1:0] queue_wr_ptr_i,
-    input logic      [                    HK_QUEUE_W-1:0] queue_count_i,
-    input logic                                           queue_bypass_i,
-    input req_desc_t                                      queue_bypass_desc_i,
-    input logic      [             $bits(req_desc_t)-1:0] queue_rdata_i,
-    input logic      [             $bits(req_desc_t)-1:0] queue_entry_i      [HK_QUEUE_DEPTH],
-    input logic      [                      HK_TAG_W-1:0] regs_tag_i,
-    input logic                                           regs_staged_i,
-    input logic      [                     HK_ADDR_W-1:0] regs_req_addr_i,
-    input logic                                           regs_push_i,
-    input req_desc_t                                      regs_push_desc_i,
-    input logic                                           regs_wr_i,
-    input logic      [                 HK_APB_ADDR_W-1:2] regs_wr_word_i,
-    input logic      [                              31:0] regs_wr_data_i,
-    input logic                                           regs_xfer_i,
-    input logic      [                               1:0] regs_tab_wait_i,
-    input logic                                           regs_slverr_i
+    input logic      [$clog2(HK_QUEUE_DEPTH)-1:0] queue_rd_ptr_i,
+    input logic      [$clog2(HK_QUEUE_DEPTH)-1:0] queue_wr_ptr_i,
+    input logic      [            HK_QUEUE_W-1:0] queue_count_i,
+    input logic                                   queue_bypass_i,
+    input req_desc_t                              queue_bypass_desc_i,
+    input logic      [     $bits(req_desc_t)-1:0] queue_rdata_i,
+    input logic      [     $bits(req_desc_t)-1:0] queue_entry_i      [HK_QUEUE_DEPTH],
+    input logic      [              HK_TAG_W-1:0] regs_tag_i,
+    input logic                                   regs_staged_i,
+    input logic      [             HK_ADDR_W-1:0] regs_req_addr_i,
+    input logic                                   regs_push_i,
+    input req_desc_t                              regs_push_desc_i,
+    input logic                                   regs_wr_i,
+    input logic      [         HK_APB_ADDR_W-1:2] regs_wr_word_i,
+    input logic      [                      31:0] regs_wr_data_i,
+    input logic                                   regs_xfer_i,
+    input logic      [                       1:0] regs_tab_wait_i,
+    input logic                                   regs_slverr_i
 );
 
   `include "hk_assert.svh"
@@ -84,10 +84,9 @@ module fv_ctl_check
 
   `FV_ENV(ApbEnableNeedsSelect, !penable_i || psel_i)
   `FV_ENV(ApbEnableAfterSetup, first_cycle_q || !penable_i || setup_q || waiting_q)
-  `FV_ENV(ApbAccessFollowsSetup,
-          first_cycle_q || !(setup_q || waiting_q) ||
-          (psel_i && penable_i && paddr_i == paddr_q && pwrite_i == pwrite_q &&
-           pwdata_i == pwdata_q && pstrb_i == pstrb_q))
+  `FV_ENV(
+      ApbAccessFollowsSetup,
+      first_cycle_q || !(setup_q || waiting_q) || (psel_i && penable_i && paddr_i == paddr_q && pwrite_i == pwrite_q && pwdata_i == pwdata_q && pstrb_i == pstrb_q))
   `FV_ENV(ApbIdleAfterDone, first_cycle_q || !done_q || !penable_i)
   `FV_ENV(PopOnlyHead, !req_pop_i || req_valid_i)
   `FV_ENV(CreditRule, !credit_take_i || credit_ok_i)
@@ -98,16 +97,16 @@ module fv_ctl_check
   // A push counts when its transfer completes without PSLVERR. The unit may
   // queue it earlier in the transfer, so while a push transfer is under way
   // the queue may hold one request more than the completed pushes.
-  logic                     write_done;
-  logic                     in_push;
-  logic                     push_accepted;
-  logic                     staged_q;
-  logic [    HK_ADDR_W-1:0] staged_addr_q;
-  logic [     HK_TAG_W-1:0] pushes_q;
-  logic [     HK_TAG_W-1:0] pops_q;
-  logic signed [OCC_W-1:0]  occupancy_q;
-  logic signed [OCC_W-1:0]  visible;
-  req_desc_t                push_desc;
+  logic                        write_done;
+  logic                        in_push;
+  logic                        push_accepted;
+  logic                        staged_q;
+  logic        [HK_ADDR_W-1:0] staged_addr_q;
+  logic        [ HK_TAG_W-1:0] pushes_q;
+  logic        [ HK_TAG_W-1:0] pops_q;
+  logic signed [    OCC_W-1:0] occupancy_q;
+  logic signed [    OCC_W-1:0] visible;
+  req_desc_t                   push_desc;
 
   assign write_done = psel_i && penable_i && pready_i && pwrite_i && !pslverr_i;
   assign in_push = psel_i && pwrite_i && paddr_i[HK_APB_ADDR_W-1:2] == WORD_REQ_PUSH;
@@ -189,10 +188,9 @@ module fv_ctl_check
   `HK_PROVE(NothingLost, occupancy_q <= 0 || req_valid_i)
   `HK_PROVE(NothingInvented, !req_valid_i || visible > 0)
   `HK_PROVE(HeadTagInOrder, !req_valid_i || req_i.tag == pops_q)
-  `HK_PROVE(HeadDescriptorKept,
-            !(req_valid_i && pops_q == watch_q) ||
-            (recorded_q ? req_i == recorded_desc_q :
-             (!in_push || pushes_q != watch_q || req_i == push_desc)))
+  `HK_PROVE(
+      HeadDescriptorKept,
+      !(req_valid_i && pops_q == watch_q) || (recorded_q ? req_i == recorded_desc_q : (!in_push || pushes_q != watch_q || req_i == push_desc)))
   `HK_PROVE(CountMatches, HK_TAG_W'(occupancy_q) == pushes_q - pops_q)
 
   // ---------------------------------------------------------------------------
@@ -223,33 +221,31 @@ module fv_ctl_check
 
   assign table_transfer = regs_xfer_i && paddr_i[HK_APB_ADDR_W-1:2] == WORD_TAB_DATA;
 
-  `HK_PROVE(QueueCount,
-            occupancy_q >= 0 && occupancy_q <= OCC_W'(HK_QUEUE_DEPTH) &&
-            queue_count_i == HK_QUEUE_W'(occupancy_q))
+  `HK_PROVE(
+      QueueCount,
+      occupancy_q >= 0 && occupancy_q <= OCC_W'(HK_QUEUE_DEPTH) && queue_count_i == HK_QUEUE_W'(occupancy_q))
   `HK_PROVE(QueuePointers, queue_wr_ptr_i == PTR_W'(queue_rd_ptr_i + PTR_W'(occupancy_q)))
   `HK_PROVE(QueueEntries, entry_ok == '1)
-  `HK_PROVE(QueueHeadWord,
-            (queue_bypass_i ? queue_bypass_desc_i : req_desc_t'(queue_rdata_i)) ==
-            entry[queue_rd_ptr_i])
-  `HK_PROVE(RecordedInQueue,
-            !recorded_q || HK_TAG_W'(watch_q - pops_q) < HK_TAG_W'(occupancy_q))
+  `HK_PROVE(
+      QueueHeadWord,
+      (queue_bypass_i ? queue_bypass_desc_i : req_desc_t'(queue_rdata_i)) == entry[queue_rd_ptr_i])
+  `HK_PROVE(RecordedInQueue, !recorded_q || HK_TAG_W'(watch_q - pops_q) < HK_TAG_W'(occupancy_q))
   `HK_PROVE(RegisterTag, regs_tag_i == pushes_q)
   `HK_PROVE(RegisterStaged,
             regs_staged_i == staged_q && (!staged_q || regs_req_addr_i == staged_addr_q))
   `HK_PROVE(RegisterPush, regs_push_i == push_accepted)
   `HK_PROVE(RegisterPushDesc, !push_accepted || regs_push_desc_i == push_desc)
-  `HK_PROVE(RegisterWrite,
-            !regs_wr_i || (write_done && regs_wr_word_i == paddr_i[HK_APB_ADDR_W-1:2] &&
-                           regs_wr_data_i == pwdata_i))
+  `HK_PROVE(
+      RegisterWrite,
+      !regs_wr_i || (write_done && regs_wr_word_i == paddr_i[HK_APB_ADDR_W-1:2] && regs_wr_data_i == pwdata_i))
   `HK_PROVE(TransferState, regs_xfer_i == ((setup_q || waiting_q) && !first_cycle_q))
   `HK_PROVE(TransferIdle,
             regs_xfer_i || (!pready_i && regs_tab_wait_i == '0 && !regs_wr_i && !regs_push_i))
-  `HK_PROVE(TransferRegister,
-            !regs_xfer_i || table_transfer ||
-            (pready_i && regs_tab_wait_i == '0 && regs_wr_i == (pwrite_i && !regs_slverr_i) &&
-             regs_push_i == (in_push && !regs_slverr_i)))
-  `HK_PROVE(TransferTable,
-            !table_transfer || (pready_i == (regs_tab_wait_i == '0) && regs_tab_wait_i != 2'd3 &&
-                                !regs_wr_i && !regs_push_i))
+  `HK_PROVE(
+      TransferRegister,
+      !regs_xfer_i || table_transfer || (pready_i && regs_tab_wait_i == '0 && regs_wr_i == (pwrite_i && !regs_slverr_i) && regs_push_i == (in_push && !regs_slverr_i)))
+  `HK_PROVE(
+      TransferTable,
+      !table_transfer || (pready_i == (regs_tab_wait_i == '0) && regs_tab_wait_i != 2'd3 && !regs_wr_i && !regs_push_i))
 
 endmodule

@@ -2,27 +2,27 @@
 module fv_iqc_check
   import hk_pkg::*;
 (
-    input logic                                clk_i,
-    input logic                                rst_ni,
-    input logic                                adc_valid_i,
-    input logic          [      HK_CHAN_W-1:0] adc_channel_i,
-    input logic                                adc_chirp_i,
-    input logic                                pending_i,
-    input logic          [      HK_CHAN_W-1:0] coef_sel_i,
-    input iqc_coef_t                           coef_i,
-    input logic                                solve_valid_i,
-    input iqc_solution_t                       solve_i,
-    input logic                                solve_done_i,
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            adc_valid_i,
+    input logic          [  HK_CHAN_W-1:0] adc_channel_i,
+    input logic                            adc_chirp_i,
+    input logic                            pending_i,
+    input logic          [  HK_CHAN_W-1:0] coef_sel_i,
+    input iqc_coef_t                       coef_i,
+    input logic                            solve_valid_i,
+    input iqc_solution_t                   solve_i,
+    input logic                            solve_done_i,
     // unit registers for the inductive strengthening
-    input logic                                ingest_valid_i,
-    input logic                                ingest_chirp_i,
-    input logic          [      HK_CHAN_W-1:0] ingest_channel_i,
-    input iqc_coef_t     [    HK_CHANNELS-1:0] active_i,
-    input logic          [    HK_CHANNELS-1:0] pend_mask_i,
-    input iqc_coef_t     [    HK_CHANNELS-1:0] pend_coef_i,
-    input logic          [    HK_CHANNELS-1:0] collect_seen_i,
-    input iqc_reject_e   [    HK_CHANNELS-1:0] collect_reason_i,
-    input iqc_coef_t     [    HK_CHANNELS-1:0] collect_coef_i
+    input logic                            ingest_valid_i,
+    input logic                            ingest_chirp_i,
+    input logic          [  HK_CHAN_W-1:0] ingest_channel_i,
+    input iqc_coef_t     [HK_CHANNELS-1:0] active_i,
+    input logic          [HK_CHANNELS-1:0] pend_mask_i,
+    input iqc_coef_t     [HK_CHANNELS-1:0] pend_coef_i,
+    input logic          [HK_CHANNELS-1:0] collect_seen_i,
+    input iqc_reject_e   [HK_CHANNELS-1:0] collect_reason_i,
+    input iqc_coef_t     [HK_CHANNELS-1:0] collect_coef_i
 );
 
   `include "hk_assert.svh"
@@ -118,8 +118,7 @@ module fv_iqc_check
     `HK_PROVE(PendingMask, pend_mask_i[channel] == pending_ok_q)
     `HK_PROVE(PendingValue, !pending_ok_q || pend_coef_i[channel] == pending_coef_q)
     `HK_PROVE(CollectedSeen, collect_seen_i[channel] == seen_q)
-    `HK_PROVE(CollectedReason,
-              !seen_q || (collect_reason_i[channel] == REJ_NONE) == accepted_q)
+    `HK_PROVE(CollectedReason, !seen_q || (collect_reason_i[channel] == REJ_NONE) == accepted_q)
     `HK_PROVE(CollectedValue, !seen_q || collect_coef_i[channel] == coef_q)
   end
 

@@ -110,15 +110,14 @@ module fv_snap_check
   // ---------------------------------------------------------------------------
   // PROPERTIES
   // ---------------------------------------------------------------------------
-  `HK_PROVE(PopGate,
-            !req_pop_i || (req_valid_i && lane_left_i <= HK_COUNT_W'(HK_FETCH_LEAD) &&
-                           !row_valid_i && !fetching_q))
+  `HK_PROVE(
+      PopGate,
+      !req_pop_i || (req_valid_i && lane_left_i <= HK_COUNT_W'(HK_FETCH_LEAD) && !row_valid_i && !fetching_q))
   `HK_PROVE(BeatsOnlyWhileFetching, !r_fire || (fetching_q && !beats_done_q))
   `HK_PROVE(RowReadyAfterCalibration,
             !fetching_q || row_valid_i == (beats_done_q && since_last_q == TIME_W'(HK_CAL_CYCLES)))
-  `HK_PROVE(RowContext,
-            !(fetching_q && row_valid_i) ||
-            (row_ctx_i.tag == popped_q.tag && row_ctx_i.cell_idx == popped_q.cell_idx &&
-             row_ctx_i.lambda == popped_q.lambda))
+  `HK_PROVE(
+      RowContext,
+      !(fetching_q && row_valid_i) || (row_ctx_i.tag == popped_q.tag && row_ctx_i.cell_idx == popped_q.cell_idx && row_ctx_i.lambda == popped_q.lambda))
 
 endmodule

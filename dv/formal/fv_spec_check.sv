@@ -60,20 +60,18 @@ module fv_spec_check
     `FV_ENV(DenContiguous, !active_q || den_valid_i)
     `FV_ENV(DenChainOrder, !den_valid_i || den_chain_i == (active_q ? chain_q : '0))
     `FV_ENV(DenLastChain, den_last_i == (den_valid_i && den_chain_i == HK_CHAIN_W'(C - 1)))
-    `FV_ENV(DenSpacing,
-            !(den_valid_i && !active_q) || !started_q ||
-            since_last_q >= TIME_W'(HK_LANE_WORK - C + 1))
+    `FV_ENV(
+        DenSpacing,
+        !(den_valid_i && !active_q) || !started_q || since_last_q >= TIME_W'(HK_LANE_WORK - C + 1))
     `FV_ENV(DenContextStable, !active_q || den_ctx_i == ctx_at_last_q)
   end
 
   // ---------------------------------------------------------------------------
   // PROPERTIES
   // ---------------------------------------------------------------------------
-  `HK_PROVE(RecordTiming,
-            res_valid_i == (started_q && since_last_q == TIME_W'(HK_SPEC_CYCLES)))
-  `HK_PROVE(RecordContext,
-            !res_valid_i || (res_i.tag == ctx_at_last_q.req.tag &&
-                             res_i.cell_idx == ctx_at_last_q.req.cell_idx &&
-                             res_i.scale_exp == ctx_at_last_q.scale_exp))
+  `HK_PROVE(RecordTiming, res_valid_i == (started_q && since_last_q == TIME_W'(HK_SPEC_CYCLES)))
+  `HK_PROVE(
+      RecordContext,
+      !res_valid_i || (res_i.tag == ctx_at_last_q.req.tag && res_i.cell_idx == ctx_at_last_q.req.cell_idx && res_i.scale_exp == ctx_at_last_q.scale_exp))
 
 endmodule

@@ -2,33 +2,33 @@
 module fv_writer_check
   import hk_pkg::*;
 (
-    input logic                                       clk_i,
-    input logic                                       rst_ni,
-    input logic                                       awvalid_i,
-    input logic                                       awready_i,
-    input logic                                       wvalid_i,
-    input logic                                       wready_i,
-    input logic    [                HK_AXI_DATA_W-1:0] wdata_i,
-    input logic                                       wlast_i,
-    input logic                                       bvalid_i,
-    input logic                                       bready_i,
-    input logic                                       res_valid_i,
-    input result_t                                    res_i,
-    input logic                                       credit_ok_i,
-    input logic                                       credit_take_i,
-    input logic    [                              3:0] ring_log_i,
-    input logic    [                             15:0] ring_rd_i,
-    input logic    [                             15:0] ring_wr_i,
+    input logic                                    clk_i,
+    input logic                                    rst_ni,
+    input logic                                    awvalid_i,
+    input logic                                    awready_i,
+    input logic                                    wvalid_i,
+    input logic                                    wready_i,
+    input logic      [          HK_AXI_DATA_W-1:0] wdata_i,
+    input logic                                    wlast_i,
+    input logic                                    bvalid_i,
+    input logic                                    bready_i,
+    input logic                                    res_valid_i,
+    input result_t                                 res_i,
+    input logic                                    credit_ok_i,
+    input logic                                    credit_take_i,
+    input logic      [                        3:0] ring_log_i,
+    input logic      [                       15:0] ring_rd_i,
+    input logic      [                       15:0] ring_wr_i,
     // unit registers for the inductive strengthening
-    input result_t [              HK_RESULT_SLOTS-1:0] fifo_i,
-    input logic    [$clog2(HK_RESULT_SLOTS)-1:0] fifo_wr_i,
-    input logic    [$clog2(HK_RESULT_SLOTS)-1:0] fifo_rd_i,
-    input logic    [                             31:0] fifo_count_i,
-    input logic    [                             31:0] credits_i,
-    input wr_state_e                                  state_i,
-    input logic    [                             31:0] beat_i,
-    input logic                                       data_done_i,
-    input logic    [                             15:0] issued_i
+    input result_t   [        HK_RESULT_SLOTS-1:0] fifo_i,
+    input logic      [$clog2(HK_RESULT_SLOTS)-1:0] fifo_wr_i,
+    input logic      [$clog2(HK_RESULT_SLOTS)-1:0] fifo_rd_i,
+    input logic      [                       31:0] fifo_count_i,
+    input logic      [                       31:0] credits_i,
+    input wr_state_e                               state_i,
+    input logic      [                       31:0] beat_i,
+    input logic                                    data_done_i,
+    input logic      [                       15:0] issued_i
 );
 
   `include "hk_assert.svh"
@@ -173,12 +173,11 @@ module fv_writer_check
   // ---------------------------------------------------------------------------
   // PROPERTIES
   // ---------------------------------------------------------------------------
-  `HK_PROVE(RecordOrder,
-            !(wvalid_i && !wlast_i && departures_q == watch_q && watch_held_q) ||
-            wdata_i == watch_beat_q)
+  `HK_PROVE(
+      RecordOrder,
+      !(wvalid_i && !wlast_i && departures_q == watch_q && watch_held_q) || wdata_i == watch_beat_q)
   `HK_PROVE(RecordWrittenInTime,
-            !(idle_arrival_q && clear) ||
-            since_arrival_q <= TIME_W'(HK_WRITE_CYCLES))
+            !(idle_arrival_q && clear) || since_arrival_q <= TIME_W'(HK_WRITE_CYCLES))
   `HK_PROVE(RecordFirstBeat,
             !(idle_arrival_q && wvalid_i && !first_beat_done_q) || wdata_i == first_beat_q)
 
@@ -200,32 +199,22 @@ module fv_writer_check
     end
   end
 
-  `HK_PROVE(WriterCounts,
-            fifo_count_i == 32'(records_q) && records_q <= taken_q &&
-            taken_q <= COUNT_W'(HK_RESULT_SLOTS) &&
-            credits_i == HK_RESULT_SLOTS - 32'(taken_q) &&
-            fifo_wr_i == SLOT_W'(fifo_rd_i + SLOT_W'(records_q)))
-  `HK_PROVE(WriterState,
-            unanswered_q == COUNT_W'(state_i == WR_RESP || (state_i == WR_ADDR && data_done_i)) &&
-            (state_i == WR_IDLE ? !awvalid_i && !wvalid_i && beat_i == '0 :
-             state_i == WR_ADDR ? awvalid_i && wvalid_i == !data_done_i &&
-                                  (!data_done_i || beat_i == '0) :
-             state_i == WR_DATA ? !awvalid_i && wvalid_i && !data_done_i :
-             !awvalid_i && !wvalid_i && beat_i == '0))
-  `HK_PROVE(WriterStateReady,
-            !was_ready ||
-            (state_i == WR_ADDR ? wvalid_i && beat_i == '0 && !data_done_i :
-             state_i != WR_DATA || beat_i == 32'd1))
-  `HK_PROVE(WriterOrderCounts,
-            arrivals_q - departures_q == TIME_W'(records_q) &&
-            (!watch_held_q || watch_q - departures_q < TIME_W'(records_q)))
+  `HK_PROVE(
+      WriterCounts,
+      fifo_count_i == 32'(records_q) && records_q <= taken_q && taken_q <= COUNT_W'(HK_RESULT_SLOTS) && credits_i == HK_RESULT_SLOTS - 32'(taken_q) && fifo_wr_i == SLOT_W'(fifo_rd_i + SLOT_W'(records_q)))
+  `HK_PROVE(
+      WriterState,
+      unanswered_q == COUNT_W'(state_i == WR_RESP || (state_i == WR_ADDR && data_done_i)) && (state_i == WR_IDLE ? !awvalid_i && !wvalid_i && beat_i == '0 : state_i == WR_ADDR ? awvalid_i && wvalid_i == !data_done_i && (!data_done_i || beat_i == '0) : state_i == WR_DATA ? !awvalid_i && wvalid_i && !data_done_i : !awvalid_i && !wvalid_i && beat_i == '0))
+  `HK_PROVE(
+      WriterStateReady,
+      !was_ready || (state_i == WR_ADDR ? wvalid_i && beat_i == '0 && !data_done_i : state_i != WR_DATA || beat_i == 32'd1))
+  `HK_PROVE(
+      WriterOrderCounts,
+      arrivals_q - departures_q == TIME_W'(records_q) && (!watch_held_q || watch_q - departures_q < TIME_W'(records_q)))
   `HK_PROVE(WriterOrderSlots, slot_ok == '1)
   `HK_PROVE(WriterRing, issued_i - ring_wr_i == 16'(state_i != WR_IDLE))
-  `HK_PROVE(WriterArrival,
-            !(idle_arrival_q && clear) ||
-            (records_q != '0 && head_low == first_beat_q &&
-             (since_arrival_q == TIME_W'(1) ? state_i == WR_IDLE && !first_beat_done_q :
-              since_arrival_q == TIME_W'(2) ? state_i == WR_ADDR && !first_beat_done_q :
-              since_arrival_q == TIME_W'(3) && state_i == WR_DATA && first_beat_done_q)))
+  `HK_PROVE(
+      WriterArrival,
+      !(idle_arrival_q && clear) || (records_q != '0 && head_low == first_beat_q && (since_arrival_q == TIME_W'(1) ? state_i == WR_IDLE && !first_beat_done_q : since_arrival_q == TIME_W'(2) ? state_i == WR_ADDR && !first_beat_done_q : since_arrival_q == TIME_W'(3) && state_i == WR_DATA && first_beat_done_q)))
 
 endmodule
