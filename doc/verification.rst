@@ -740,6 +740,56 @@ repository holds none of these changes.
      - WVALID is not raised when a record starts
      - fails at step 5
 
+The bound property modules were checked the same way. Each change below
+was applied to a copy of the RTL and the named test was run on the copy with
+``+verilator+error+limit+40``. The repository holds none of these changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property module
+     - Change
+     - Test
+     - Bound assertions that failed
+   * - ``fv_cfma_check``
+     - a lane drops the issue when ``x.re`` is infinite or NaN
+     - ``cfma``
+     - ``ResultAtLatency`` on every lane
+   * - ``fv_chol_check``
+     - the lanes are released one cycle early
+     - ``chol``
+     - ``ReleaseTiming``, ``LanesFree``
+   * - ``fv_cov_check``
+     - snapshot 1 starts from +0 instead of snapshot 0
+     - ``cov_proof``
+     - ``IssueAddendIsPreviousResult`` on every element
+   * - ``fv_ctl_check``
+     - the queue's write-through bypass is removed
+     - ``ctl``
+     - ``HeadDescriptorKept``, ``HeadTagInOrder``, ``QueueHeadWord``
+   * - ``fv_writer_check``
+     - WVALID is not raised when a record starts
+     - ``ctl``
+     - ``RecordWrittenInTime``, ``WriterArrival``, ``WriterState``,
+       ``WriterStateReady``
+   * - ``fv_iqc_check``
+     - the swap no longer needs the chirp marker
+     - ``iqc``
+     - ``CoefFollowsSwapRule``, ``PendingFlag``, ``ActiveRegister``
+   * - ``fv_snap_check``
+     - the fetch gate admits ``HK_FETCH_LEAD + 1``
+     - ``snap``
+     - ``PopGate``
+   * - ``fv_spec_check``
+     - the record is presented one cycle early
+     - ``spec``
+     - ``RecordTiming``
+
+The two rules that the unit testbenches leave out were switched on in a copy
+of the testbench as well. ``spec`` then breaks ``DenChainOrder``,
+``DenContextStable`` and ``DenSpacing``, and ``snap`` breaks
+``DoneAfterTake``, as the table of bound modules says.
+
 Not proved
 ~~~~~~~~~~
 
