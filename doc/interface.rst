@@ -387,7 +387,7 @@ response other than OKAY sets ``WRITE_ERR``.
    * - 4
      - flags (bit 0 ``row_nonfinite``, 1 ``read_error``, 2
        ``pivot_clamp``, 3 ``den_nan``, 4 ``scale_invalid``, 5
-       ``lane_invalid``, 6 ``lane_overflow``, 7 ``lane_nan``)
+       ``lane_invalid``, 6 reserved and zero, 7 ``lane_nan``)
    * - 5
      - peak count, 0 to 4
    * - 7:6

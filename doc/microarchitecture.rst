@@ -102,7 +102,8 @@ only when the product sum is at least 2^-48, so the result is then at least
 shrinks to a sticky bit. A product sum of exactly zero bypasses the window
 and returns the addend, which is the only way to get a subnormal result.
 Finite terms never overflow, because the products stay below 2^33, far under
-half an ulp of the largest addend.
+half an ulp of the largest addend, so the lane status has no overflow bit and
+the ``NoFiniteOverflow`` assertion checks the claim.
 
 ``hk_cov`` pulses ``lane_start_o`` (together with ``credit_take_o`` and
 ``row_take_o``) in the first cycle of a covariance. It pulses

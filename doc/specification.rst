@@ -117,8 +117,10 @@ two products:
 Status bits
 ~~~~~~~~~~~
 
-Each lane result carries three status bits, each the OR over the two real
-units.
+Each lane result carries two status bits, each the OR over the two real
+units. There is no overflow status. Two binary16 products are below
+``2^33``, far under half an ulp of the largest binary32 value, so finite
+terms never round to infinity.
 
 .. list-table::
    :header-rows: 1
@@ -128,11 +130,6 @@ units.
    * - invalid
      - a product is zero times infinity, or the terms include infinities of
        opposite signs (NaN operands alone do not set it)
-   * - overflow
-     - no term is infinite or NaN and the rounded result is infinite. Two
-       binary16 products are below ``2^33``, far under half an ulp of the
-       largest binary32 value, so no lane operation can set it. It is kept
-       so that the status format does not depend on the operand widths.
    * - nan
      - the result is NaN
 
@@ -369,8 +366,8 @@ flags are:
      - ``lane_invalid``
      - a lane operation of the request set its invalid status
    * - 6
-     - ``lane_overflow``
-     - a lane operation of the request set its overflow status
+     - reserved
+     - never, reads as zero
    * - 7
      - ``lane_nan``
      - a lane operation of the request returned NaN

@@ -73,11 +73,12 @@ The scripts beside the package are run from the repository root:
 
 The self-tests compare the real unit with SoftFloat's binary32 ``mulAdd``
 (``softfloatpy``) on 40,000 cases whose second product is -0, including the
-invalid and overflow flags, and with an independent Fraction evaluation on
-20,000 cases with two products. ``RECIP`` is compared with SoftFloat's
-division, and ``RSQRT`` is checked to lie within half an ulp of the exact
-value by squaring the rounding interval bounds. ``H`` and ``F`` are compared
-with SoftFloat for every binary16 code and 20,000 binary32 values.
+invalid flag and the absence of an overflow flag, and with an independent
+Fraction evaluation on 20,000 cases with two products. ``RECIP`` is compared
+with SoftFloat's division, and ``RSQRT`` is checked to lie within half an
+ulp of the exact value by squaring the rounding interval bounds. ``H`` and
+``F`` are compared with SoftFloat for every binary16 code and 20,000
+binary32 values.
 
 Precision study
 ---------------
@@ -163,9 +164,10 @@ below.
    * - a pivot clamped to the floor ``2^-126``
      - follows from the row above: a zero row, a negative or zero
        ``lambda`` or a NaN load gives no peaks
-   * - ``lane_overflow``
-     - cannot be set by any operand, because two binary16 products cannot
-       lift a finite binary32 addend past the overflow threshold
+   * - record flag bit 6
+     - reserved and zero. No lane operation can overflow, because two
+       binary16 products cannot lift a finite binary32 addend past the
+       overflow threshold
    * - chirp bit of ``tuser`` on a channel other than 0
      - zero, since the marker is ignored there
    * - a solved set in which every channel is rejected
@@ -336,7 +338,7 @@ Unit vectors
      - ``opc x y e result status``, with ``opc`` the ``lane_opc_e`` value,
        complex binary16 ``x`` and ``y`` (8 digits, real part low), complex
        binary32 ``e`` and ``result`` (16 digits, real part low) and
-       ``status`` as ``{nan, overflow, invalid}``
+       ``status`` as ``{nan, invalid}``
    * - ``sfu.txt``
      - ``op x result``, ``op`` 0 for ``RECIP`` and 1 for ``RSQRT``
    * - ``cal.txt``

@@ -379,9 +379,10 @@ module hk_cfma_real
     end
   end
 
-  // Finite terms never overflow. The products stay below 2^33, far under half
-  // an ulp of the largest addend (2^103), so the overflow bit is always clear.
-  assign status_d = '{invalid: norm_invalid_q, overflow: 1'b0, nan: norm_nan_q};
+  // Finite terms never overflow, because the products stay below 2^33, far
+  // under half an ulp of the largest addend (2^103). The status has no
+  // overflow bit and NoFiniteOverflow checks the claim.
+  assign status_d = '{invalid: norm_invalid_q, nan: norm_nan_q};
 
   always_ff @(posedge clk_i) begin
     if (enable_i[5]) begin

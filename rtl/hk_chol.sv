@@ -217,7 +217,6 @@ module hk_chol
     den_ctx_o = ctx_q;
     den_ctx_o.req.flags.pivot_clamp = ctx_q.req.flags.pivot_clamp | clamp;
     den_ctx_o.req.flags.lane_invalid = ctx_q.req.flags.lane_invalid | status_q.invalid;
-    den_ctx_o.req.flags.lane_overflow = ctx_q.req.flags.lane_overflow | status_q.overflow;
     den_ctx_o.req.flags.lane_nan = ctx_q.req.flags.lane_nan | status_q.nan;
   end
 

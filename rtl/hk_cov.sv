@@ -316,7 +316,6 @@ module hk_cov
   always_comb begin
     chol_ctx_o.req = ctx_q;
     chol_ctx_o.req.flags.lane_invalid = ctx_q.flags.lane_invalid | status_q.invalid;
-    chol_ctx_o.req.flags.lane_overflow = ctx_q.flags.lane_overflow | status_q.overflow;
     chol_ctx_o.req.flags.lane_nan = ctx_q.flags.lane_nan | status_q.nan;
     chol_ctx_o.req.flags.scale_invalid = ctx_q.flags.scale_invalid | scale_invalid;
     chol_ctx_o.scale_exp = scale_exp;

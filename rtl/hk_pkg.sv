@@ -167,7 +167,6 @@ package hk_pkg;
 
   typedef struct packed {
     logic invalid;  // inf*0 or opposite infinities in either real unit
-    logic overflow;  // finite terms rounded to infinity
     logic nan;  // NaN result in either real unit
   } lane_status_t;
 
@@ -207,7 +206,7 @@ package hk_pkg;
   typedef struct packed {
     logic [7:0] reserved;
     logic lane_nan;  // a lane result was NaN
-    logic lane_overflow;  // a lane result overflowed
+    logic reserved_6;  // reads as zero
     logic lane_invalid;  // a lane operation was invalid
     logic scale_invalid;  // largest loaded diagonal not positive and finite
     logic den_nan;  // a Capon denominator was NaN
@@ -277,8 +276,8 @@ package hk_pkg;
   } iqc_reject_e;
 
   typedef struct packed {
-    logic signed [HK_COEF_W-1:0] c_iq;
-    logic signed [HK_COEF_W-1:0] c_qq;
+    logic signed [HK_COEF_W-1:0]   c_iq;
+    logic signed [HK_COEF_W-1:0]   c_qq;
     logic signed [HK_SAMPLE_W-1:0] dc_i;
     logic signed [HK_SAMPLE_W-1:0] dc_q;
   } iqc_coef_t;
@@ -286,9 +285,9 @@ package hk_pkg;
   typedef struct packed {
     logic signed [HK_SUM_W-1:0] s_i;
     logic signed [HK_SUM_W-1:0] s_q;
-    logic signed [HK_SQ_W-1:0] s_ii;
-    logic signed [HK_SQ_W-1:0] s_qq;
-    logic signed [HK_SQ_W-1:0] s_iq;
+    logic signed [HK_SQ_W-1:0]  s_ii;
+    logic signed [HK_SQ_W-1:0]  s_qq;
+    logic signed [HK_SQ_W-1:0]  s_iq;
   } iqc_sums_t;
 
   typedef struct packed {

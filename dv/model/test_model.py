@@ -117,8 +117,9 @@ def test_real_unit_against_softfloat_muladd():
         nan_operand = fp.f16_is_nan(a) or fp.f16_is_nan(b) or fp.f32_is_nan(e)
         if not nan_operand:
             assert bool(status & lane.ST_INVALID) == bool(flags & sf.ExceptionFlag.INVALID)
-            assert bool(status & lane.ST_OVERFLOW) == bool(flags & sf.ExceptionFlag.OVERFLOW)
         assert bool(status & lane.ST_NAN) == fp.f32_is_nan(got)
+        # the lane status has no overflow bit, and SoftFloat never raises one here
+        assert not flags & sf.ExceptionFlag.OVERFLOW, (hex(a), hex(b), hex(e))
         checked += 1
     assert checked == RANDOM_CASES * 2
 

@@ -157,14 +157,19 @@ def lane_units(opc, x, y):
 
 
 def lane_op(opc, x, y, e):
-    """Expected 64-bit value and status (invalid, overflow, nan as bits 2..0)."""
+    """Expected 64-bit value and status (invalid, nan as bits 1..0)."""
     value = 0
     status = 0
     for part, operands in enumerate(lane_units(opc, x, y)):
         e_part = (e >> (32 * part)) & 0xFFFFFFFF
         result, invalid, overflow, nan = real_unit(*operands, e_part)
+        # The lane status has no overflow bit, because finite terms cannot
+        # reach the overflow threshold. A vector that did would disprove that.
+        if overflow:
+            sys.exit(f"gen_cfma_vectors: finite terms overflow: opc={opc} x={x:08x} "
+                     f"y={y:08x} e={e:016x}")
         value |= result << (32 * part)
-        status |= (invalid << 2) | (overflow << 1) | int(nan)
+        status |= (invalid << 1) | int(nan)
     return value, status
 
 

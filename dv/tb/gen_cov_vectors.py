@@ -18,6 +18,7 @@ Case format, one item per line, hexadecimal unless noted:
 import argparse
 import os
 import random
+import sys
 from fractions import Fraction
 
 SIZES = {"prod": {"row": 48, "m": 16}, "proof": {"row": 8, "m": 4}}
@@ -154,7 +155,11 @@ def macc(x, y, e):
     er, ei = e
     re = real_unit(xr, yr, xi, yi, er, 1, 1)
     im = real_unit(xi, yr, xr, yi, ei, 1, -1)
-    status = (re[1] or im[1], re[2] or im[2], re[3] or im[3])
+    # The lane status has no overflow bit, because finite terms cannot reach
+    # the overflow threshold. A case that did would disprove that.
+    if re[2] or im[2]:
+        sys.exit(f"gen_cov_vectors: finite terms overflow: x={x} y={y} e={e}")
+    status = (re[1] or im[1], re[3] or im[3])
     return (re[0], im[0]), status
 
 
@@ -284,7 +289,7 @@ def f32_bits(rng, lo, hi):
 def accumulate(row, size):
     m_len, s_len = size["m"], size["row"] - size["m"] + 1
     raw = {}
-    status = [False, False, False]
+    status = [False, False]
     for m in range(m_len):
         for n in range(m, m_len):
             acc = (0, 0)
@@ -311,7 +316,7 @@ def make_cases(size_name, rng):
 
     def add_raw(name, raw, lam, status_map=None):
         status_map = status_map or {}
-        status = [False, False, False]
+        status = [False, False]
         for st in status_map.values():
             status = [a or b for a, b in zip(status, st)]
         cases.append({"name": name, "kind": "raw", "raw": raw, "lam": lam,
@@ -412,12 +417,10 @@ def make_cases(size_name, rng):
 
     status_map = {}
     elems = [(m, n) for m in range(m_len) for n in range(m, m_len)]
-    status_map[rng.choice(elems)] = (True, False, False)
+    status_map[rng.choice(elems)] = (True, False)
     add_raw("raw_status_invalid", random_raw(110, 140), 0x2E66, status_map)
-    add_raw("raw_status_overflow", random_raw(110, 140), 0x2E66,
-            {rng.choice(elems): (False, True, False)})
     add_raw("raw_status_nan", random_raw(110, 140), 0x2E66,
-            {rng.choice(elems): (False, False, True)})
+            {rng.choice(elems): (False, True)})
 
     for i in range(4):
         add_raw(f"raw_random_{i}", random_raw(90, 170), rng.getrandbits(15))
@@ -428,9 +431,8 @@ def make_cases(size_name, rng):
         case["cell"] = rng.getrandbits(16)
         out, e, fl, scale_invalid = normalize(case["raw"], case["lam"], m_len)
         case["out"], case["e"], case["floor"] = out, e, fl
-        inv, ovf, nan = case["status"]
-        case["flags_out"] = (case["flags_in"] | (scale_invalid << 4) | (inv << 5) |
-                             (ovf << 6) | (nan << 7))
+        inv, nan = case["status"]
+        case["flags_out"] = case["flags_in"] | (scale_invalid << 4) | (inv << 5) | (nan << 7)
     return cases
 
 
@@ -450,8 +452,8 @@ def write_cov(path, size_name, cases):
                     out.write(f"{(im << 16) | re:08x}\n")
             status_map = case.get("status_map", {})
             for key in order:
-                st = status_map.get(key, (False, False, False))
-                code = (st[0] << 2) | (st[1] << 1) | st[2]
+                st = status_map.get(key, (False, False))
+                code = (st[0] << 1) | st[1]
                 out.write(f"{case['raw'][key][0]:08x} {case['raw'][key][1]:08x} {code:x}\n")
             out.write(f"{case['e']} {case['floor']:08x} {case['flags_out']:02x}\n")
             for key in order:

@@ -137,7 +137,7 @@ module tb_cfma;
               y: y,
               e: e,
               value: value,
-              status: status[2:0]
+              status: status[1:0]
           };
           found = 1'b1;
           return;

@@ -156,7 +156,7 @@ module tb_cov;
           $fatal(1);
         end
         case_raw[c][k] = '{re: word0, im: word1};
-        case_raw_status[c][k] = word2[2:0];
+        case_raw_status[c][k] = word2[1:0];
       end
       got = $fscanf(fd, "%d %h %h\n", exponent, word0, word1);
       if (got != 3) begin
@@ -236,7 +236,7 @@ module tb_cov;
   endfunction
 
   // r = RNE32(s1*a*b + s2*c*d + e) with the status bits
-  function automatic logic [34:0] real_unit(input f16_t a, input f16_t b, input f16_t c,
+  function automatic logic [33:0] real_unit(input f16_t a, input f16_t b, input f16_t c,
                                             input f16_t d, input bit neg2, input f32_t e);
     bit nan;
     bit invalid;
@@ -289,17 +289,22 @@ module tb_cov;
       invalid = 1;
       nan = 1;
     end
-    if (nan) return {invalid, 1'b0, 1'b1, HK_F32_QNAN};
-    if (inf_pos) return {3'b000, 32'h7f80_0000};
-    if (inf_neg) return {3'b000, 32'hff80_0000};
-    if (sum == 0) return {3'b000, all_neg_zero ? HK_F32_NEG_ZERO : 32'h0};
+    if (nan) return {invalid, 1'b1, HK_F32_QNAN};
+    if (inf_pos) return {2'b00, 32'h7f80_0000};
+    if (inf_neg) return {2'b00, 32'hff80_0000};
+    if (sum == 0) return {2'b00, all_neg_zero ? HK_F32_NEG_ZERO : 32'h0};
     result = (sum < 0) ? round_units(1'b1, -sum) : round_units(1'b0, sum);
-    return {1'b0, result[30:0] == 31'h7f80_0000, 1'b0, result};
+    // the lane status has no overflow bit, because finite terms cannot overflow
+    if (result[30:0] == 31'h7f80_0000) begin
+      $display("TEST FAILED: finite terms rounded to infinity");
+      $fatal(1);
+    end
+    return {2'b00, result};
   endfunction
 
   function automatic lane_res_t lane_macc(input lane_op_t op);
-    logic [34:0] re;
-    logic [34:0] im;
+    logic [33:0] re;
+    logic [33:0] im;
     lane_res_t res;
     re = real_unit(op.x.re, op.y.re, op.x.im, op.y.im, 1'b0, op.e.re);
     im = real_unit(op.x.im, op.y.re, op.x.re, op.y.im, 1'b1, op.e.im);
@@ -307,7 +312,7 @@ module tb_cov;
     res.owner = op.owner;
     res.dest = op.dest;
     res.value = '{re: re[31:0], im: im[31:0]};
-    res.status = re[34:32] | im[34:32];
+    res.status = re[33:32] | im[33:32];
     return res;
   endfunction
 

@@ -9,8 +9,7 @@ OPCODE_NAMES = ["MAC", "MACC", "NMACC", "SQMAG", "SCALE", "SCALE2"]
 
 # status bits of a lane result
 ST_INVALID = 1
-ST_OVERFLOW = 2
-ST_NAN = 4
+ST_NAN = 2
 
 _PRODUCT_SHIFT = 101  # 2^-48 products to the 2^-149 unit
 
@@ -69,10 +68,7 @@ def real_unit(a, b, c, d, e, s1, s2):
     products = (p1 if s1 > 0 else -p1) + (p2 if s2 > 0 else -p2)
     total = (products << _PRODUCT_SHIFT) + f32_int(e)
     if total:
-        bits = round_f32_units(total)
-        if (bits & 0x7FFFFFFF) == F32_PINF:
-            return bits, ST_OVERFLOW
-        return bits, 0
+        return round_f32_units(total), 0
     # exact zero: -0 only when every term is a zero of negative sign
     if p1 == 0 and p2 == 0 and (e & 0x7FFFFFFF) == 0 and (e & 0x80000000):
         neg1 = ((a >> 15) ^ (b >> 15) ^ (1 if s1 < 0 else 0)) & 1

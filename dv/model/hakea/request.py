@@ -6,8 +6,7 @@ from . import fp
 from .fp import (F16_INT, F32_FLOOR_MIN, F32_NZERO, add_scaled, f32_is_finite,
                  f32_is_nan, f32_sort_key, round_f16)
 from .lane import (LOP_MACC, LOP_NMACC, LOP_SCALE2, LOP_SQMAG, ST_INVALID,
-                   ST_NAN, ST_OVERFLOW, _special, lane_op, pack_cf16,
-                   unpack_cf16)
+                   ST_NAN, _special, lane_op, pack_cf16, unpack_cf16)
 from .params import NO_ANGLE, PRODUCTION
 
 FLAG_ROW_NONFINITE = 0x01
@@ -16,11 +15,10 @@ FLAG_PIVOT_CLAMP = 0x04
 FLAG_DEN_NAN = 0x08
 FLAG_SCALE_INVALID = 0x10
 FLAG_LANE_INVALID = 0x20
-FLAG_LANE_OVERFLOW = 0x40
-FLAG_LANE_NAN = 0x80
+FLAG_LANE_NAN = 0x80  # bit 6 is reserved and reads as zero
 
 FLAG_NAMES = ["row_nonfinite", "read_error", "pivot_clamp", "den_nan",
-              "scale_invalid", "lane_invalid", "lane_overflow", "lane_nan"]
+              "scale_invalid", "lane_invalid", "reserved", "lane_nan"]
 
 NEG_ZERO_PAIR = (F32_NZERO, F32_NZERO)
 ZERO_PAIR = (0, 0)
@@ -277,8 +275,6 @@ def lane_flags(status):
     flags = 0
     if status & ST_INVALID:
         flags |= FLAG_LANE_INVALID
-    if status & ST_OVERFLOW:
-        flags |= FLAG_LANE_OVERFLOW
     if status & ST_NAN:
         flags |= FLAG_LANE_NAN
     return flags

@@ -138,9 +138,6 @@ Each line is a check that is not met or not built, with its reason.
 - A nonfinite D cannot arise from 16-bit samples once the gain check has
   passed, so the solver's nonfinite-D path is tested by forcing its internal
   register in the `sfu` unit test.
-- The lane overflow status cannot be set by any lane operation (see the
-  specification, Lane arithmetic), so the `lane_overflow` record flag is
-  never set and its fold is untested.
 - The result writer has one record in flight at a time, so a slow write
   response delays the next record's address.
 
