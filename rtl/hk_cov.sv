@@ -42,7 +42,8 @@ module hk_cov
   if (HK_COV_CYCLES != HK_COV_ISSUE + DRAIN_CYCLES + 1) begin : g_length_check
     $error("hk_cov: phase length differs from HK_COV_CYCLES");
   end
-  if (PERIOD < HK_LANE_STAGES + 2) begin : g_loop_check
+  // store read, operand register, lane stages and write-back
+  if (PERIOD < HK_LANE_STAGES + 3) begin : g_loop_check
     $error("hk_cov: issue period shorter than the accumulation loop");
   end
 
@@ -72,6 +73,7 @@ module hk_cov
   cov_state_e                state_q;
   cov_state_e                state_d;
   logic       [PERIOD_W-1:0] period_q;
+  logic       [PERIOD_W-1:0] period_d;
   logic       [  SNAP_W-1:0] snap_q;
   logic       [ DRAIN_W-1:0] drain_q;
   logic                      start;
@@ -117,6 +119,15 @@ module hk_cov
     endcase
   end
 
+  always_comb begin
+    period_d = period_q;
+    if (start || (state_q == COV_ACCUM && period_q == PERIOD_W'(PERIOD - 1))) begin
+      period_d = '0;
+    end else if (state_q == COV_ACCUM) begin
+      period_d = period_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q  <= COV_IDLE;
@@ -124,17 +135,12 @@ module hk_cov
       snap_q   <= '0;
       drain_q  <= '0;
     end else begin
-      state_q <= state_d;
+      state_q  <= state_d;
+      period_q <= period_d;
       if (start) begin
-        period_q <= '0;
-        snap_q   <= '0;
-      end else if (state_q == COV_ACCUM) begin
-        if (period_q == PERIOD_W'(PERIOD - 1)) begin
-          period_q <= '0;
-          snap_q   <= snap_q + 1'b1;
-        end else begin
-          period_q <= period_q + 1'b1;
-        end
+        snap_q <= '0;
+      end else if (state_q == COV_ACCUM && period_q == PERIOD_W'(PERIOD - 1)) begin
+        snap_q <= snap_q + 1'b1;
       end
       if (state_q == COV_DRAIN) begin
         drain_q <= drain_q + 1'b1;
@@ -155,18 +161,18 @@ module hk_cov
   // ---------------------------------------------------------------------------
   // COVARIANCE STORE
   // ---------------------------------------------------------------------------
-  // One read and one write port per bank, owned in turn by the accumulation,
-  // the averaging passes and the Cholesky port. A read port addresses a slot
-  // combinationally, and the word is registered for the passes and Cholesky.
-  // The store is packed so that synthesis builds it from flops rather than
-  // refusing it as one large memory.
-  cf32_t [ HK_LANES-1:0][    SLOTS-1:0] store_q;
+  // One register file per bank, owned in turn by the accumulation, the
+  // averaging passes and the Cholesky port. The accumulation reads the slot
+  // of the next cycle, so the word is registered when the operand is formed.
   logic                                 fb_phase;
   logic                                 chol_phase;
+  logic                                 acc_read;
+  logic  [HK_SLOT_W-1:0]                read_slot;
+  logic  [HK_SLOT_W-1:0]                acc_read_slot;
   logic  [ HK_LANES-1:0]                acc_we;
+  logic  [ HK_LANES-1:0]                port_rd_en;
   logic  [ HK_LANES-1:0][HK_SLOT_W-1:0] port_rd_slot;
-  cf32_t [ HK_LANES-1:0]                port_rd_word;
-  cf32_t [ HK_LANES-1:0]                port_rdata_q;
+  cf32_t [ HK_LANES-1:0]                port_rdata;
   logic  [ HK_LANES-1:0]                port_wr_en;
   logic  [ HK_LANES-1:0][HK_SLOT_W-1:0] port_wr_slot;
   cf32_t [ HK_LANES-1:0]                port_wr_data;
@@ -174,25 +180,28 @@ module hk_cov
   logic  [ HK_LANES-1:0]                fb_wr_en;
   logic  [ HK_LANES-1:0][HK_SLOT_W-1:0] fb_wr_slot;
   cf32_t [ HK_LANES-1:0]                fb_wr_data;
-  logic  [HK_SLOT_W-1:0]                read_slot;
 
-  assign fb_phase   = (state_q == COV_DIAG) || (state_q == COV_MIRROR);
+  assign fb_phase = (state_q == COV_DIAG) || (state_q == COV_MIRROR);
   assign chol_phase = (state_q == COV_HANDOVER);
-  assign read_slot  = (period_q < PERIOD_W'(SLOTS)) ? period_q[HK_SLOT_W-1:0] : '0;
+  assign acc_read = (state_d == COV_ACCUM);
+  assign read_slot = (period_q < PERIOD_W'(SLOTS)) ? period_q[HK_SLOT_W-1:0] : '0;
+  assign acc_read_slot = (period_d < PERIOD_W'(SLOTS)) ? period_d[HK_SLOT_W-1:0] : '0;
 
   always_comb begin
     for (int unsigned lane = 0; lane < HK_LANES; lane++) begin
       acc_we[lane] = lane_res_i[lane].valid && (lane_res_i[lane].owner == OWN_COV) &&
           (state_q == COV_ACCUM || state_q == COV_DRAIN);
 
-      if (chol_phase) begin
+      port_rd_en[lane] = acc_read || fb_phase || (chol_phase && chol_store_i[lane].rd_en);
+      if (acc_read) begin
+        port_rd_slot[lane] = acc_read_slot;
+      end else if (chol_phase) begin
         port_rd_slot[lane] = chol_store_i[lane].rd_slot;
       end else if (fb_phase) begin
         port_rd_slot[lane] = fb_rd_slot[lane];
       end else begin
-        port_rd_slot[lane] = read_slot;
+        port_rd_slot[lane] = '0;
       end
-      port_rd_word[lane] = store_q[lane][port_rd_slot[lane]];
 
       port_wr_en[lane]   = 1'b0;
       port_wr_slot[lane] = '0;
@@ -212,25 +221,29 @@ module hk_cov
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned lane = 0; lane < HK_LANES; lane++) begin
-      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-        if (port_wr_en[lane] && port_wr_slot[lane] == HK_SLOT_W'(slot)) begin
-          store_q[lane][slot] <= port_wr_data[lane];
-        end
-      end
-      if (fb_phase || (chol_phase && chol_store_i[lane].rd_en)) begin
-        port_rdata_q[lane] <= port_rd_word[lane];
-      end
-    end
+  for (genvar lane = 0; lane < HK_LANES; lane++) begin : g_bank
+    hk_ram_regfile #(
+        .WIDTH($bits(cf32_t)),
+        .DEPTH(SLOTS)
+    ) u_bank (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .re_i   (port_rd_en[lane]),
+        .raddr_i(port_rd_slot[lane]),
+        .rdata_o(port_rdata[lane]),
+        .we_i   (port_wr_en[lane]),
+        .waddr_i(port_wr_slot[lane]),
+        .wdata_i(port_wr_data[lane])
+    );
   end
 
-  assign chol_store_rdata_o = port_rdata_q;
+  assign chol_store_rdata_o = port_rdata;
 
   // ---------------------------------------------------------------------------
   // ACCUMULATION ISSUE
   // ---------------------------------------------------------------------------
-  // The store is read in the cycle before issue. Snapshot 0 starts from +0.
+  // The operand is formed from the word read in the cycle before. Snapshot 0
+  // starts from +0.
   lane_op_t [HK_LANES-1:0] op_d;
   lane_op_t [HK_LANES-1:0] op_q;
   logic     [ TABLE_W-1:0] table_index[HK_LANES];
@@ -245,7 +258,7 @@ module hk_cov
       op_d[lane].dest = HK_DEST_W'(read_slot);
       op_d[lane].x = win_i[ELEM_ROW[table_index[lane]]];
       op_d[lane].y = win_i[ELEM_COL[table_index[lane]]];
-      op_d[lane].e = (snap_q == '0) ? '0 : port_rd_word[lane];
+      op_d[lane].e = (snap_q == '0) ? '0 : port_rdata[lane];
     end
   end
 
@@ -300,7 +313,7 @@ module hk_cov
       .start_i        (fb_start),
       .lambda_i       (ctx_q.lambda),
       .rd_slot_o      (fb_rd_slot),
-      .rd_data_i      (port_rdata_q),
+      .rd_data_i      (port_rdata),
       .wr_en_o        (fb_wr_en),
       .wr_slot_o      (fb_wr_slot),
       .wr_data_o      (fb_wr_data),
@@ -384,6 +397,7 @@ module hk_cov
     `HK_ASSERT(IssueOnlyOwned,
                lane_op_o[lane].valid |-> state_q == COV_ACCUM || state_q == COV_DRAIN)
     `HK_ASSERT(CholStoreOwned, chol_store_i[lane].rd_en || chol_store_i[lane].wr_en |-> chol_phase)
+    `HK_ASSERT(AccumReadAlone, acc_read |-> !chol_store_i[lane].rd_en)
     `HK_ASSERT(CholReadSlot,
                chol_store_i[lane].rd_en |-> chol_store_i[lane].rd_slot < HK_SLOT_W'(SLOTS))
     `HK_ASSERT(CholWriteSlot,

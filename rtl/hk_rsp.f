@@ -3,6 +3,7 @@ rtl/hk_pkg.sv
 rtl/hk_rst_sync.sv
 rtl/hk_ram_1p.sv
 rtl/hk_ram_1r1w.sv
+rtl/hk_ram_regfile.sv
 rtl/hk_cfma_lzc.sv
 rtl/hk_cfma_real.sv
 rtl/hk_cfma_lane.sv

@@ -23,12 +23,18 @@ module hk_spec_peaks
   localparam int unsigned C = HK_CHAINS;
   localparam int unsigned PAIRS = A / 2;
   localparam int unsigned PAIR_W = $clog2(PAIRS);
+  localparam int unsigned BANK_PAIRS = C / 2;  // angle pairs per lane bank
+  localparam int unsigned ENTRY_W = $clog2(BANK_PAIRS);
   // fetch pairs 0 to PAIRS-1, one flush, then evaluate and insert
   localparam int unsigned DONE_COUNT = PAIRS + 3;
   localparam int unsigned CNT_W = $clog2(DONE_COUNT + 1);
 
   if (A % 2 != 0) begin : g_size_check
     $error("hk_spec_peaks: the angle count must be even");
+  end
+  // banks are selected by the upper pair bits
+  if (C < 4 || (C & (C - 1)) != 0 || PAIRS != HK_LANES * BANK_PAIRS) begin : g_bank_check
+    $error("hk_spec_peaks: chains per lane must be a power of two of at least 4");
   end
 
   // Numeric order of two values that are not NaN, with -0 equal to +0.
@@ -43,19 +49,6 @@ module hk_spec_peaks
     end
     return result;
   endfunction
-
-  // ---------------------------------------------------------------------------
-  // COLLECTION
-  // ---------------------------------------------------------------------------
-  f32_t den_q[A];
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned a = 0; a < A; a++) begin
-      if (den_valid_i && den_chain_i == HK_CHAIN_W'(a % C)) begin
-        den_q[a] <= den_i[a/C];
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // SCAN
@@ -89,6 +82,89 @@ module hk_spec_peaks
   assign fetch_pair = PAIR_W'(cnt_q);
   assign done_o = busy_q && (cnt_q == CNT_W'(DONE_COUNT));
 
+  // ---------------------------------------------------------------------------
+  // DENOMINATOR STORE
+  // ---------------------------------------------------------------------------
+  // Angle l*C + c sits in lane bank l, entry c/2, in the even or odd file by
+  // the parity of c, so one entry holds an angle pair. Each pair is read one
+  // cycle ahead of its fetch, pair 0 in the cycle of the last denominator.
+  logic                      read_en;
+  logic [        PAIR_W-1:0] read_pair;
+  logic [        PAIR_W-1:0] next_pair;
+  logic [PAIR_W-ENTRY_W-1:0] read_bank_q;
+  f32_t [      HK_LANES-1:0] even_rdata;
+  f32_t [      HK_LANES-1:0] odd_rdata;
+  f32_t                      fetch_even;
+  f32_t                      fetch_odd;
+  logic                      write_even;
+  logic                      write_odd;
+
+  assign next_pair = PAIR_W'(cnt_q) + 1'b1;
+  assign read_en = den_last_i || (busy_q && cnt_q < CNT_W'(PAIRS - 1));
+  assign read_pair = den_last_i ? '0 : next_pair;
+  assign write_even = den_valid_i && !den_chain_i[0];
+  assign write_odd = den_valid_i && den_chain_i[0];
+
+  for (genvar lane = 0; lane < HK_LANES; lane++) begin : g_bank
+    hk_ram_regfile #(
+        .WIDTH($bits(f32_t)),
+        .DEPTH(BANK_PAIRS)
+    ) u_even (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .re_i   (read_en),
+        .raddr_i(read_pair[ENTRY_W-1:0]),
+        .rdata_o(even_rdata[lane]),
+        .we_i   (write_even),
+        .waddr_i(den_chain_i[HK_CHAIN_W-1:1]),
+        .wdata_i(den_i[lane])
+    );
+
+    hk_ram_regfile #(
+        .WIDTH($bits(f32_t)),
+        .DEPTH(BANK_PAIRS)
+    ) u_odd (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .re_i   (read_en),
+        .raddr_i(read_pair[ENTRY_W-1:0]),
+        .rdata_o(odd_rdata[lane]),
+        .we_i   (write_odd),
+        .waddr_i(den_chain_i[HK_CHAIN_W-1:1]),
+        .wdata_i(den_i[lane])
+    );
+  end
+
+  // The read of pair 0 meets the write of the last denominator, and the
+  // file returns the old word, so a denominator written to the entry being
+  // read is forwarded.
+  logic forward_even_q;
+  logic forward_odd_q;
+  f32_t forward_q;
+  logic forward_hit;
+
+  assign forward_hit = den_chain_i[HK_CHAIN_W-1:1] == read_pair[ENTRY_W-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_even_q <= 1'b0;
+      forward_odd_q  <= 1'b0;
+    end else if (read_en) begin
+      forward_even_q <= write_even && forward_hit;
+      forward_odd_q  <= write_odd && forward_hit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_en) begin
+      read_bank_q <= read_pair[PAIR_W-1:ENTRY_W];
+      forward_q   <= den_i[read_pair[PAIR_W-1:ENTRY_W]];
+    end
+  end
+
+  assign fetch_even = forward_even_q ? forward_q : even_rdata[read_bank_q];
+  assign fetch_odd  = forward_odd_q ? forward_q : odd_rdata[read_bank_q];
+
   // The window holds angles 2p-2 to 2p+1 while pair p-1 is evaluated, so the
   // two centres 2p-1 and 2p see both neighbours. Angles outside the table are
   // marked absent, which counts like a NaN neighbour.
@@ -111,8 +187,7 @@ module hk_spec_peaks
       angle_q[2] <= {fetch_pair, 1'b0};
       angle_q[3] <= {fetch_pair, 1'b1};
       if (fetch) begin
-        nan_q <= nan_q || hk_f32_is_nan(den_q[{fetch_pair, 1'b0}]) ||
-            hk_f32_is_nan(den_q[{fetch_pair, 1'b1}]);
+        nan_q <= nan_q || hk_f32_is_nan(fetch_even) || hk_f32_is_nan(fetch_odd);
       end
     end
   end
@@ -120,8 +195,8 @@ module hk_spec_peaks
   always_ff @(posedge clk_i) begin
     if (shift) begin
       window_q[1:0] <= window_q[3:2];
-      window_q[2]   <= den_q[{fetch_pair, 1'b0}];
-      window_q[3]   <= den_q[{fetch_pair, 1'b1}];
+      window_q[2]   <= fetch_even;
+      window_q[3]   <= fetch_odd;
     end
   end
 
@@ -240,6 +315,7 @@ module hk_spec_peaks
   `HK_ASSERT(LastIsValid, den_last_i |-> den_valid_i)
   `HK_ASSERT(OneCandidate, evaluate |-> !(peak_left && peak_right))
   `HK_ASSERT(DoneAfterScan, den_last_i |-> ##(DONE_COUNT+1) done_o)
+  `HK_ASSERT(PairReadBeforeFetch, fetch |-> $past(read_en) && $past(read_pair) == fetch_pair)
 
   for (genvar i = 1; i < HK_PEAKS; i++) begin : g_list_assert
     `HK_ASSERT(ListPacked, list_valid_q[i] |-> list_valid_q[i-1])

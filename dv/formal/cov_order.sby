@@ -6,7 +6,7 @@ depth 10
 smtbmc yices
 
 [script]
-read_slang --no-implicit-memories --blackboxed-module hk_cov_fb -DHK_FORMAL -DHK_PROOF_SIZE -DFV_COV_ORDER hk_pkg.sv hk_fp_round.sv hk_cov_fadd.sv hk_cov_fmul.sv hk_cov_fb.sv hk_cov.sv fv_cov.sv --top fv_cov
+read_slang --no-implicit-memories --blackboxed-module hk_cov_fb -DHK_FORMAL -DHK_PROOF_SIZE -DFV_COV_ORDER hk_pkg.sv hk_fp_round.sv hk_cov_fadd.sv hk_cov_fmul.sv hk_cov_fb.sv hk_ram_regfile.sv hk_cov.sv fv_cov.sv --top fv_cov
 hierarchy -top fv_cov
 cutpoint -blackbox
 prep -top fv_cov
@@ -18,5 +18,6 @@ rtl/hk_fp_round.sv
 rtl/hk_cov_fadd.sv
 rtl/hk_cov_fmul.sv
 rtl/hk_cov_fb.sv
+rtl/hk_ram_regfile.sv
 rtl/hk_cov.sv
 dv/formal/fv_cov.sv

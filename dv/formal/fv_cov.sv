@@ -259,7 +259,7 @@ module fv_cov
 
   for (genvar lane = 0; lane < L; lane++) begin : g_stored
     for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
-      assign stored[lane][slot] = u_dut.store_q[lane][slot];
+      assign stored[lane][slot] = u_dut.g_bank[lane].u_bank.mem_q[slot];
     end
   end
 

@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DHK_FORMAL -DHK_PROOF_SIZE hk_pkg.sv hk_ram_1p.sv hk_fp_round.sv hk_spec_peaks.sv hk_spec.sv fv_spec.sv --top fv_spec
+read_slang -DHK_FORMAL -DHK_PROOF_SIZE hk_pkg.sv hk_ram_1p.sv hk_fp_round.sv hk_ram_regfile.sv hk_spec_peaks.sv hk_spec.sv fv_spec.sv --top fv_spec
 prep -top fv_spec
 
 [files]
@@ -13,6 +13,7 @@ rtl/hk_pkg.sv
 rtl/hk_assert.svh
 rtl/hk_ram_1p.sv
 rtl/hk_fp_round.sv
+rtl/hk_ram_regfile.sv
 rtl/hk_spec_peaks.sv
 rtl/hk_spec.sv
 dv/formal/fv_spec.sv

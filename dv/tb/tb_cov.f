@@ -4,5 +4,6 @@ rtl/hk_fp_round.sv
 rtl/hk_cov_fadd.sv
 rtl/hk_cov_fmul.sv
 rtl/hk_cov_fb.sv
+rtl/hk_ram_regfile.sv
 rtl/hk_cov.sv
 dv/tb/tb_cov.sv
