@@ -410,4 +410,45 @@ module hk_cfma_real
   `HK_ASSERT(NormalizedLeadingOne,
              enable_i[5] && !norm_direct_q && !norm_zero_q |-> norm_sig_q[SINGLE_SIG_W-1])
 
+  // ---------------------------------------------------------------------------
+  // COVER POINTS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // operand facts carried beside stages 1 to 5
+  logic [               3:0] half_subnormal;
+  logic                      subnormal_d;
+  logic                      term_nonzero_d;
+  logic                      result_normal;
+  logic [HK_LANE_STAGES-2:0] subnormal_q;
+  logic [HK_LANE_STAGES-2:0] term_nonzero_q;
+
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      half_subnormal[i] = (half[i][HALF_MAN_W+:HALF_EXP_W] == '0) && !half_zero[i];
+    end
+  end
+
+  assign subnormal_d = |half_subnormal;
+  assign term_nonzero_d = (!half_zero[0] && !half_zero[1]) || (!half_zero[2] && !half_zero[3]) ||
+      (e_i[SINGLE_SIGN-1:0] != '0);
+  assign result_normal = (result_d[SINGLE_MAN_W+:SINGLE_EXP_W] != '0) &&
+      (result_d[SINGLE_MAN_W+:SINGLE_EXP_W] != SINGLE_EXP_MAX);
+
+  always_ff @(posedge clk_i) begin
+    if (enable_i[0]) begin
+      subnormal_q[0] <= subnormal_d;
+      term_nonzero_q[0] <= term_nonzero_d;
+    end
+    for (int unsigned stage = 1; stage < HK_LANE_STAGES - 1; stage++) begin
+      if (enable_i[stage]) begin
+        subnormal_q[stage] <= subnormal_q[stage-1];
+        term_nonzero_q[stage] <= term_nonzero_q[stage-1];
+      end
+    end
+  end
+
+  `HK_COVER(CfmaSubnormalOperand, enable_i[5] && subnormal_q[4] && result_normal)
+  `HK_COVER(CfmaCancelZero, enable_i[5] && term_nonzero_q[4] && result_d == '0)
+`endif
+
 endmodule

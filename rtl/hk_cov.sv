@@ -404,8 +404,8 @@ module hk_cov
                chol_store_i[lane].wr_en |-> chol_store_i[lane].wr_slot < HK_SLOT_W'(SLOTS))
   end
 
-  `HK_COVER(StartOnRelease, start && state_q == COV_HANDOVER)
-  `HK_COVER(ScaleInvalid, chol_start_o && chol_ctx_o.req.flags.scale_invalid)
-  `HK_COVER(LaneNan, chol_start_o && status_q.nan)
+  `HK_COVER(CovStartOnRelease, start && state_q == COV_HANDOVER)
+  `HK_COVER(CovScaleInvalid, chol_start_o && chol_ctx_o.req.flags.scale_invalid)
+  `HK_COVER(CovLaneNan, chol_start_o && status_q.nan)
 
 endmodule

@@ -42,13 +42,13 @@ module hk_ctl_writer
 
   `include "hk_assert.svh"
 
-  localparam int unsigned SlotW = $clog2(HK_RESULT_SLOTS);
-  localparam int unsigned CreditW = $clog2(HK_RESULT_SLOTS + 1);
-  localparam int unsigned BeatW = $clog2(HK_RECORD_BEATS);
-  localparam int unsigned RecordShift = $clog2(HK_RECORD_BYTES);
-  localparam int unsigned SlotAddrW = HK_ADDR_W - RecordShift;
-  localparam logic [1:0] RespOkay = 2'b00;
-  localparam logic [1:0] BurstIncr = 2'b01;
+  localparam int unsigned SLOT_W = $clog2(HK_RESULT_SLOTS);
+  localparam int unsigned CREDIT_W = $clog2(HK_RESULT_SLOTS + 1);
+  localparam int unsigned BEAT_W = $clog2(HK_RECORD_BEATS);
+  localparam int unsigned RECORD_SHIFT = $clog2(HK_RECORD_BYTES);
+  localparam int unsigned SLOT_ADDR_W = HK_ADDR_W - RECORD_SHIFT;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] BURST_INCR = 2'b01;
 
   // ---------------------------------------------------------------------------
   // RECORD FIFO
@@ -56,9 +56,9 @@ module hk_ctl_writer
   typedef logic [HK_RECORD_BEATS-1:0][HK_AXI_DATA_W-1:0] record_beats_t;
 
   result_t       [HK_RESULT_SLOTS-1:0] fifo_q;
-  logic          [          SlotW-1:0] fifo_wr_q;
-  logic          [          SlotW-1:0] fifo_rd_q;
-  logic          [        CreditW-1:0] fifo_count_q;
+  logic          [         SLOT_W-1:0] fifo_wr_q;
+  logic          [         SLOT_W-1:0] fifo_rd_q;
+  logic          [       CREDIT_W-1:0] fifo_count_q;
   result_t                             head;
   record_beats_t                       head_beats;
   logic                                fifo_pop;
@@ -84,29 +84,29 @@ module hk_ctl_writer
       if (fifo_pop) begin
         fifo_rd_q <= fifo_rd_q + 1'b1;
       end
-      fifo_count_q <= fifo_count_q + CreditW'(res_valid_i) - CreditW'(fifo_pop);
+      fifo_count_q <= fifo_count_q + CREDIT_W'(res_valid_i) - CREDIT_W'(fifo_pop);
     end
   end
 
   // ---------------------------------------------------------------------------
   // RING SPACE
   // ---------------------------------------------------------------------------
-  logic [         15:0] issued_q;
-  logic [         15:0] unread;
-  logic                 ring_space;
-  logic [         16:0] ring_size;
-  logic [SlotAddrW-1:0] slot_mask;
-  logic [SlotAddrW-1:0] slot_addr;
+  logic [           15:0] issued_q;
+  logic [           15:0] unread;
+  logic                   ring_space;
+  logic [           16:0] ring_size;
+  logic [SLOT_ADDR_W-1:0] slot_mask;
+  logic [SLOT_ADDR_W-1:0] slot_addr;
 
   // RING_RD is taken from its register, so a write counts from the next cycle.
   assign unread     = issued_q - ring_rd_i;
   assign ring_size  = 17'd1 << ring_log_i;
   assign ring_space = {1'b0, unread} < ring_size;
-  assign slot_mask  = SlotAddrW'(ring_size - 17'd1);
-  assign slot_addr  = ring_base_i[HK_ADDR_W-1:RecordShift] + (SlotAddrW'(issued_q) & slot_mask);
+  assign slot_mask  = SLOT_ADDR_W'(ring_size - 17'd1);
+  assign slot_addr  = ring_base_i[HK_ADDR_W-1:RECORD_SHIFT] + (SLOT_ADDR_W'(issued_q) & slot_mask);
 
   logic unused_base_bits;
-  assign unused_base_bits = ^ring_base_i[RecordShift-1:0];
+  assign unused_base_bits = ^ring_base_i[RECORD_SHIFT-1:0];
 
   // ---------------------------------------------------------------------------
   // WRITER
@@ -115,7 +115,7 @@ module hk_ctl_writer
   logic                      awvalid_q;
   logic      [HK_ADDR_W-1:0] awaddr_q;
   logic                      wvalid_q;
-  logic      [    BeatW-1:0] beat_q;
+  logic      [   BEAT_W-1:0] beat_q;
   logic                      data_done_q;
   logic                      flagged_q;
   logic                      start;
@@ -127,7 +127,7 @@ module hk_ctl_writer
   assign start      = (state_q == WR_IDLE) && (fifo_count_q != '0) && ring_space;
   assign aw_fire    = awvalid_q && m_axi_awready_i;
   assign w_fire     = wvalid_q && m_axi_wready_i;
-  assign wlast_fire = w_fire && (beat_q == BeatW'(HK_RECORD_BEATS - 1));
+  assign wlast_fire = w_fire && (beat_q == BEAT_W'(HK_RECORD_BEATS - 1));
   assign b_fire     = (state_q == WR_RESP) && m_axi_bvalid_i;
   assign fifo_pop   = wlast_fire;
 
@@ -184,20 +184,20 @@ module hk_ctl_writer
 
   always_ff @(posedge clk_i) begin
     if (start) begin
-      awaddr_q <= {slot_addr, RecordShift'(0)};
+      awaddr_q <= {slot_addr, RECORD_SHIFT'(0)};
     end
   end
 
   // ---------------------------------------------------------------------------
   // CREDITS
   // ---------------------------------------------------------------------------
-  logic [CreditW-1:0] credits_q;
+  logic [CREDIT_W-1:0] credits_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credits_q <= CreditW'(HK_RESULT_SLOTS);
+      credits_q <= CREDIT_W'(HK_RESULT_SLOTS);
     end else begin
-      credits_q <= credits_q + CreditW'(wlast_fire) - CreditW'(credit_take_i);
+      credits_q <= credits_q + CREDIT_W'(wlast_fire) - CREDIT_W'(credit_take_i);
     end
   end
 
@@ -218,7 +218,7 @@ module hk_ctl_writer
 
   assign ring_wr_o       = ring_wr_q;
   assign done_o          = b_fire;
-  assign write_error_o   = b_fire && (m_axi_bresp_i != RespOkay);
+  assign write_error_o   = b_fire && (m_axi_bresp_i != RESP_OKAY);
   assign flagged_o       = b_fire && flagged_q;
 
   // ---------------------------------------------------------------------------
@@ -229,36 +229,39 @@ module hk_ctl_writer
   assign m_axi_awaddr_o  = awaddr_q;
   assign m_axi_awlen_o   = 8'(HK_RECORD_BEATS - 1);
   assign m_axi_awsize_o  = 3'($clog2(HK_AXI_STRB_W));
-  assign m_axi_awburst_o = BurstIncr;
+  assign m_axi_awburst_o = BURST_INCR;
   assign m_axi_awlock_o  = 1'b0;
   assign m_axi_awcache_o = '0;
   assign m_axi_awprot_o  = '0;
   assign m_axi_wvalid_o  = wvalid_q;
   assign m_axi_wdata_o   = head_beats[beat_q];
   assign m_axi_wstrb_o   = '1;
-  assign m_axi_wlast_o   = beat_q == BeatW'(HK_RECORD_BEATS - 1);
+  assign m_axi_wlast_o   = beat_q == BEAT_W'(HK_RECORD_BEATS - 1);
   assign m_axi_bready_o  = state_q == WR_RESP;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  `HK_ASSERT(a_aw_stable, m_axi_awvalid_o && !m_axi_awready_i |=> m_axi_awvalid_o && $stable
-                          (m_axi_awaddr_o))
-  `HK_ASSERT(a_w_stable, m_axi_wvalid_o && !m_axi_wready_i |=> m_axi_wvalid_o && $stable
+  `HK_ASSERT(AddressStable, m_axi_awvalid_o && !m_axi_awready_i |=> m_axi_awvalid_o && $stable
+                            (m_axi_awaddr_o))
+  `HK_ASSERT(DataStable, m_axi_wvalid_o && !m_axi_wready_i |=> m_axi_wvalid_o && $stable
                          (m_axi_wdata_o) && $stable(m_axi_wlast_o))
-  `HK_ASSERT(a_b_id, m_axi_bvalid_i && m_axi_bready_o |-> m_axi_bid_i == HK_AXI_ID)
-  `HK_ASSERT(a_b_expected, m_axi_bvalid_i |-> state_q == WR_RESP)
-  `HK_ASSERT(a_fifo_no_overflow, res_valid_i |-> fifo_count_q < CreditW'(HK_RESULT_SLOTS))
-  `HK_ASSERT(a_fifo_no_underflow, fifo_pop |-> fifo_count_q != '0)
-  `HK_ASSERT(a_credit_not_negative, credit_take_i |-> credits_q != '0)
-  `HK_ASSERT(a_credit_range, credits_q <= CreditW'(HK_RESULT_SLOTS))
-  `HK_ASSERT(a_credit_covers_record, CreditW'(HK_RESULT_SLOTS) - credits_q >= fifo_count_q)
-  `HK_ASSERT(a_record_aligned, m_axi_awvalid_o |-> m_axi_awaddr_o[RecordShift-1:0] == '0)
+  `HK_ASSERT(ResponseId, m_axi_bvalid_i && m_axi_bready_o |-> m_axi_bid_i == HK_AXI_ID)
+  `HK_ASSERT(ResponseExpected, m_axi_bvalid_i |-> state_q == WR_RESP)
+  `HK_ASSERT(FifoNoOverflow, res_valid_i |-> fifo_count_q < CREDIT_W'(HK_RESULT_SLOTS))
+  `HK_ASSERT(FifoNoUnderflow, fifo_pop |-> fifo_count_q != '0)
+  `HK_ASSERT(CreditNotNegative, credit_take_i |-> credits_q != '0)
+  `HK_ASSERT(CreditRange, credits_q <= CREDIT_W'(HK_RESULT_SLOTS))
+  `HK_ASSERT(CreditCoversRecord, CREDIT_W'(HK_RESULT_SLOTS) - credits_q >= fifo_count_q)
+  `HK_ASSERT(RecordAligned, m_axi_awvalid_o |-> m_axi_awaddr_o[RECORD_SHIFT-1:0] == '0)
   // a record starts the cycle after it arrives at an idle writer with ring
   // space, and leaves in two beats when the write channel is ready
-  `HK_ASSERT(a_record_starts,
+  `HK_ASSERT(RecordStarts,
              res_valid_i && (state_q == WR_IDLE) && (fifo_count_q == '0) |=> start || !ring_space)
-  `HK_ASSERT(a_record_length, start ##1 m_axi_wready_i |=> m_axi_wvalid_o && m_axi_wlast_o)
+  `HK_ASSERT(RecordLength, start ##1 m_axi_wready_i |=> m_axi_wvalid_o && m_axi_wlast_o)
+
+  `HK_COVER(WriterRingFull, state_q == WR_IDLE && fifo_count_q != '0 && !ring_space)
+  `HK_COVER(WriterWriteError, write_error_o)
 
   if (HK_RECORD_BEATS + 1 > HK_WRITE_CYCLES) begin : g_write_budget_check
     $error("hk_ctl_writer: a record does not fit in HK_WRITE_CYCLES");

@@ -331,4 +331,7 @@ module hk_spec_peaks
                cand_valid_q && list_valid_q[i] |-> cand_angle_q > list_angle_q[i])
   end
 
+  `HK_COVER(SpecDenNan, done_o && den_nan_o)
+  `HK_COVER(SpecFourPeaks, done_o && (&peak_valid_o))
+
 endmodule
