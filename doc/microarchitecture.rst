@@ -121,6 +121,12 @@ zero in the cycle after ``lanes_release_o``.
 Covariance store access
 -----------------------
 
+Each bank of the store is an ``hk_ram_regfile`` of ``HK_ELEMS_PER_LANE``
+complex binary32 words, with one registered read port and one write port.
+The accumulation, the averaging passes and ``hk_chol`` own the ports in
+turn. The accumulation reads a slot one cycle before its operand is formed,
+which the issue period of at least ``HK_LANE_LOOP`` (9) cycles allows.
+
 Between ``chol_start_o`` and ``lanes_release_i`` the store belongs to
 ``hk_chol``. Bank ``l`` takes ``chol_store_i[l]``. A read with ``rd_en``
 returns ``chol_store_rdata_o[l]`` in the next cycle. A write with ``wr_en``
@@ -142,7 +148,10 @@ In each, ``den_valid_o`` is high, ``den_chain_o`` is the chain ``c`` and
 ``den_o[l]`` is ``d[l*C + c]``. ``den_last_o`` marks the last, exactly
 ``HK_CHOL_CYCLES + HK_SUB_CYCLES`` cycles after ``chol_start_i``, and
 ``den_ctx_o`` is valid in all of them, with the pivot and lane flags of the
-request folded in. ``hk_spec`` scans two angles per cycle, issues its
+request folded in. ``hk_spec`` accepts the chains in any order.
+``hk_spec_peaks`` keeps the denominators in two ``hk_ram_regfile`` files per
+lane bank, one for even and one for odd chains, so that one entry read gives
+an angle pair. ``hk_spec`` scans two angles per cycle, issues its
 reciprocals in four consecutive cycles from a fixed offset after
 ``den_last_i`` (70 cycles at production size, 10 at proof size, nothing for
 an empty slot) and pulses ``res_valid_o`` with the record exactly
