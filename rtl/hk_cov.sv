@@ -398,6 +398,10 @@ module hk_cov
                lane_op_o[lane].valid |-> state_q == COV_ACCUM || state_q == COV_DRAIN)
     `HK_ASSERT(CholStoreOwned, chol_store_i[lane].rd_en || chol_store_i[lane].wr_en |-> chol_phase)
     `HK_ASSERT(AccumReadAlone, acc_read |-> !chol_store_i[lane].rd_en)
+    // the read of an addend never meets the write-back of its previous value
+    `HK_ASSERT(AccumReadAfterWrite,
+               acc_read && period_d < PERIOD_W'(SLOTS) && acc_we[lane] |->
+                   HK_SLOT_W'(lane_res_i[lane].dest) != acc_read_slot)
     `HK_ASSERT(CholReadSlot,
                chol_store_i[lane].rd_en |-> chol_store_i[lane].rd_slot < HK_SLOT_W'(SLOTS))
     `HK_ASSERT(CholWriteSlot,
