@@ -117,7 +117,7 @@ def is_finite32(x):
 
 # LANE ARITHMETIC
 
-ST_INVALID, ST_OVERFLOW, ST_NAN = 1, 2, 4
+ST_INVALID, ST_NAN = 1, 4
 
 
 def real_unit(s1, a, b, s2, c, d, e):
@@ -166,7 +166,7 @@ def real_unit(s1, a, b, s2, c, d, e):
         return (F32_NEG_ZERO if all(zero_signs) else 0), status
     bits = round_fmt(F32, total < 0, abs(total), 2 * UNIT)
     if (bits & 0x7FFFFFFF) == 0x7F800000:
-        status |= ST_OVERFLOW
+        raise AssertionError("finite lane terms rounded to infinity")
     return bits, status
 
 
@@ -517,8 +517,6 @@ def run_case(case, size):
         flags |= 0x04
     if status & ST_INVALID:
         flags |= 0x20
-    if status & ST_OVERFLOW:
-        flags |= 0x40
     if status & ST_NAN:
         flags |= 0x80
     result["flags"] = flags
