@@ -139,8 +139,14 @@ module fv_cov
       .snap_i         (32'(u_dut.snap_q)),
       .period_i       (32'(u_dut.period_q)),
       .drain_i        (32'(u_dut.drain_q)),
-      .store_i        (u_dut.store_q)
+      .store_i        (store)
   );
+
+  cf32_t [L-1:0][HK_ELEMS_PER_LANE-1:0] store;
+
+  for (genvar lane = 0; lane < L; lane++) begin : g_store
+    assign store[lane] = u_dut.g_bank[lane].u_bank.mem_q;
+  end
 
 `ifdef FV_COV_ORDER
   // ---------------------------------------------------------------------------

@@ -153,7 +153,14 @@ bind hk_cov fv_cov_check u_fv_cov_check (
     .snap_i         (32'(snap_q)),
     .period_i       (32'(period_q)),
     .drain_i        (32'(drain_q)),
-    .store_i        (store_q)
+    // one register file per lane, joined for the lane count of the build
+`ifdef HK_PROOF_SIZE
+    .store_i        ({g_bank[1].u_bank.mem_q, g_bank[0].u_bank.mem_q})
+`else
+    .store_i        ({g_bank[7].u_bank.mem_q, g_bank[6].u_bank.mem_q, g_bank[5].u_bank.mem_q,
+                      g_bank[4].u_bank.mem_q, g_bank[3].u_bank.mem_q, g_bank[2].u_bank.mem_q,
+                      g_bank[1].u_bank.mem_q, g_bank[0].u_bank.mem_q})
+`endif
 );
 
 bind hk_spec fv_spec_check u_fv_spec_check (
