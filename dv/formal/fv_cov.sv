@@ -85,14 +85,15 @@ module fv_cov
   // ---------------------------------------------------------------------------
   // DESIGN AND PROPERTIES
   // ---------------------------------------------------------------------------
-  logic                     row_take;
-  logic                     win_shift;
-  logic                     row_done;
-  logic                     lane_start;
-  logic                     credit_take;
-  logic                     chol_start;
-  chol_ctx_t                chol_ctx;
-  cf32_t     [HK_LANES-1:0] chol_rdata;
+  logic                                            row_take;
+  logic                                            win_shift;
+  logic                                            row_done;
+  logic                                            lane_start;
+  logic                                            credit_take;
+  logic                                            chol_start;
+  chol_ctx_t                                       chol_ctx;
+  cf32_t     [HK_LANES-1:0]                        chol_rdata;
+  cf32_t     [       L-1:0][HK_ELEMS_PER_LANE-1:0] store;
 
   hk_cov u_dut (
       .clk_i             (clk_i),
@@ -114,6 +115,11 @@ module fv_cov
       .chol_store_i      (chol_store_i),
       .chol_store_rdata_o(chol_rdata)
   );
+
+  // one register file per lane
+  for (genvar lane = 0; lane < L; lane++) begin : g_store
+    assign store[lane] = u_dut.g_bank[lane].u_bank.mem_q;
+  end
 
   fv_cov_check #(
       .CHECK_ORDER (CHECK_ORDER),
@@ -141,12 +147,6 @@ module fv_cov
       .drain_i        (32'(u_dut.drain_q)),
       .store_i        (store)
   );
-
-  cf32_t [L-1:0][HK_ELEMS_PER_LANE-1:0] store;
-
-  for (genvar lane = 0; lane < L; lane++) begin : g_store
-    assign store[lane] = u_dut.g_bank[lane].u_bank.mem_q;
-  end
 
 `ifdef FV_COV_ORDER
   // ---------------------------------------------------------------------------
