@@ -705,8 +705,9 @@ is chosen and in the writer's ready condition, which the proof ties high.
 Planted faults
 ~~~~~~~~~~~~~~
 
-Each proof was run once against a copy of the RTL with one line changed. The
-repository holds none of these changes.
+Each proof was run once against a copy of the RTL with one line changed,
+with the property modules in place. The repository holds none of these
+changes.
 
 .. list-table::
    :header-rows: 1
@@ -722,7 +723,7 @@ repository holds none of these changes.
      - induction fails; a bounded run gives a trace at step 3
    * - ``cov_order``
      - snapshot 1 starts from +0 instead of snapshot 0
-     - fails at step 4
+     - induction fails; a bounded run gives a trace at step 13
    * - ``ctl_queue``
      - the queue's write-through bypass is removed
      - induction fails; a bounded run gives a trace at step 8
