@@ -449,7 +449,7 @@ must follow when the registers are renamed.
        unit's ``FixedLatency`` is included.
      - abc pdr
      - unbounded
-     - 8 s
+     - 14 s
    * - ``iqc_swap``
      - ``hk_iqc``
      - A port-level model of one channel, chosen freely and held: the
@@ -460,19 +460,19 @@ must follow when the registers are renamed.
        ``HK_PROVE`` line on the swap is included.
      - smtbmc yices
      - unbounded, k-induction depth 3
-     - 29 s
+     - 87 s
    * - ``cov_order``
      - ``hk_cov``
-     - Accumulation order with a ghost snapshot tag (below).
+     - Accumulation order of one freely chosen element (below).
      - smtbmc yices
      - unbounded, k-induction depth 10
-     - 12 s
+     - 42 s
    * - ``ctl_queue``
      - ``hk_ctl``
      - Request order over APB (below).
      - smtbmc yices
      - unbounded, k-induction depth 6
-     - 65 s
+     - 204 s
    * - ``cov_timing``
      - ``hk_cov``
      - ``chol_start_o`` comes exactly ``HK_COV_CYCLES + HK_FB_CYCLES`` after
@@ -483,7 +483,7 @@ must follow when the registers are renamed.
        row.
      - abc pdr
      - unbounded
-     - 100 s
+     - 206 s
    * - ``chol_timing``
      - ``hk_chol``
      - ``lanes_release_o`` comes exactly ``HK_CHOL_CYCLES + HK_SUB_ISSUE``
@@ -496,7 +496,7 @@ must follow when the registers are renamed.
        ``lane_start_i`` (``cov_timing``).
      - smtbmc yices
      - unbounded, k-induction depth 4
-     - 4 s
+     - 10 s
    * - ``snap_timing``
      - ``hk_snap``
      - A pop happens only with a head, with ``lane_left_i`` at most
@@ -507,7 +507,7 @@ must follow when the registers are renamed.
        otherwise free in time, data and response.
      - abc pdr
      - unbounded
-     - 19 s
+     - 65 s
    * - ``spec_timing``
      - ``hk_spec``
      - ``res_valid_o`` comes exactly ``HK_SPEC_CYCLES`` after
@@ -516,7 +516,7 @@ must follow when the registers are renamed.
        them, at least one lane occupancy apart.
      - abc pdr
      - unbounded
-     - 20 s
+     - 60 s
    * - ``writer_timing``
      - result writer of ``hk_ctl``
      - With AWREADY and WREADY high and the ring read index kept up with the
@@ -525,10 +525,13 @@ must follow when the registers are renamed.
        half of the record. Records leave in the order they came.
      - smtbmc yices
      - unbounded, k-induction depth 8
-     - 12 s
+     - 31 s
 
 The times are wall-clock seconds of one ``make formal`` run with all nine
-proofs in parallel on eight cores, 1 minute 40 seconds in all.
+proofs in parallel on eight cores, 3 minutes 27 seconds in all. The machine
+was shared with other jobs at a load average of about 18, under which the
+same run before the properties moved into property modules took 4 minutes
+42 seconds.
 
 Accumulation order
 ~~~~~~~~~~~~~~~~~~
