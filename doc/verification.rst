@@ -653,7 +653,9 @@ its unit, at the unit's testbench and at the top level, where the binds sit in
 ``dv/tb/top/hk_tb_binds.sv``. So ``make test`` checks each proved property,
 each strengthening assertion except ``FlightCount`` and each neighbour rule on
 the traffic of the tests, at production size and at the proof size, through
-resets in mid-traffic. A failing property or rule stops the test with an
+resets in mid-traffic. The top-level tests are ``top``, ``top_stress``,
+``top_proof``, ``top_accept``, ``top_corners``, ``iqc_top``, ``iqc_top_w18``
+and ``iqc_top_corners``. A failing property or rule stops the test with an
 assertion error.
 
 .. list-table::
@@ -684,7 +686,10 @@ assertion error.
      - as proved
    * - ``fv_snap_check``
      - ``snap``, ``snap_proof``, top-level tests
-     - as proved
+     - as proved. The unit testbench binds it with ``CHECK_DONE_AFTER_TAKE``
+       off, because its consumer frees a row in the cycle it takes the next,
+       which the unit accepts but ``hk_cov`` never does. The top-level tests
+       assert that rule.
    * - ``fv_spec_check``
      - ``spec``, ``spec_proof``, top-level tests
      - as proved. The unit testbench binds it with ``CHECK_ENV`` off, because
@@ -695,7 +700,7 @@ assertion error.
      - ``ctl``, ``ctl_proof``, top-level tests
      - the watched record is drawn as for ``fv_ctl_check``. The write-time
        bound is checked for every record that reaches an idle writer and
-       whose path stays clear (AWREADY or WREADY high whenever the matching
+       whose path stays clear (AWREADY and WREADY high whenever the matching
        valid is, and room in the ring), which the proof has in every cycle.
        The strengthening that fixes the writer's state pattern holds after a
        cycle with both ready signals high.
@@ -703,7 +708,10 @@ assertion error.
 No property had to be rewritten for Verilator. Every harness property was
 already one expression, and none uses ``or`` of sequences, ``within`` or
 ``[->N]``. The forms above differ from the proof only in how a watched value
-is chosen and in the writer's ready condition, which the proof ties high.
+is chosen, in the writer's ready condition, which the proof ties high, and in
+the two neighbour rules left out of the unit testbenches. The ``cov_order``
+properties were restated over the window and the returned results instead of
+coded operands (see Accumulation order), so that they hold for real data.
 
 Planted faults
 ~~~~~~~~~~~~~~
