@@ -709,7 +709,12 @@ No property had to be rewritten for Verilator. Every harness property was
 already one expression, and none uses ``or`` of sequences, ``within`` or
 ``[->N]``. The forms above differ from the proof only in how a watched value
 is chosen, in the writer's ready condition, which the proof ties high, and in
-the two neighbour rules left out of the unit testbenches. The ``cov_order``
+the two neighbour rules left out of the unit testbenches. The harnesses'
+reset in the first cycle only and their stand-ins (the lane delay of
+``cov_order``, the tied write channel of ``writer_timing``) have no
+counterpart there. The property modules reset their ghost state with the
+unit, and the stand-ins' rules are proved properties of the neighbouring
+units, which are bound too. The ``cov_order``
 properties were restated over the window and the returned results instead of
 coded operands (see Accumulation order), so that they hold for real data.
 
@@ -808,7 +813,7 @@ Not proved
 ~~~~~~~~~~
 
 * Reset is assumed in the first cycle only. A reset in mid-operation is left
-  to the testbenches.
+  to the testbenches, which check the proved properties through it.
 * The lane proof covers timing and tags, not the value of a result. Whether
   a result depends only on its own operation was tried as a bounded
   comparison of two lanes and did not finish in ten minutes.
