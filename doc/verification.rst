@@ -710,11 +710,11 @@ already one expression, and none uses ``or`` of sequences, ``within`` or
 ``[->N]``. The forms above differ from the proof only in how a watched value
 is chosen, in the writer's ready condition, which the proof ties high, and in
 the two neighbour rules left out of the unit testbenches. The harnesses'
-reset in the first cycle only and their stand-ins (the lane delay of
-``cov_order``, the tied write channel of ``writer_timing``) have no
-counterpart there. The property modules reset their ghost state with the
-unit, and the stand-ins' rules are proved properties of the neighbouring
-units, which are bound too. The ``cov_order``
+reset in the first cycle only has no counterpart in simulation, because the
+property modules reset their ghost state with the unit. The lane stand-in of
+``cov_order`` is replaced by the real lanes, whose six-cycle latency is the
+bound ``fv_cfma_check``, and the tied write channel of ``writer_timing`` by
+the clear-path condition above. The ``cov_order``
 properties were restated over the window and the returned results instead of
 coded operands (see Accumulation order), so that they hold for real data.
 
