@@ -712,8 +712,9 @@ is chosen, in the writer's ready condition, which the proof ties high, and in
 the two neighbour rules left out of the unit testbenches. The harnesses'
 reset in the first cycle only has no counterpart in simulation, because the
 property modules reset their ghost state with the unit. The lane stand-in of
-``cov_order`` is replaced by the real lanes, whose six-cycle latency is the
-bound ``fv_cfma_check``, and the tied write channel of ``writer_timing`` by
+``cov_order`` is replaced by the real lanes in ``cov_lanes`` and the
+top-level tests, where the bound ``fv_cfma_check`` checks their six-cycle
+latency, and by the testbench's lane model in ``cov`` and ``cov_proof``, and the tied write channel of ``writer_timing`` by
 the clear-path condition above. The ``cov_order``
 properties were restated over the window and the returned results instead of
 coded operands (see Accumulation order), so that they hold for real data.
