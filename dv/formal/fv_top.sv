@@ -1,0 +1,315 @@
+// Formal harness for the whole request path of hk_rsp at the proof size.
+module fv_top
+  import hk_pkg::*;
+(
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     psel_i,
+    input logic                     penable_i,
+    input logic                     pwrite_i,
+    input logic [HK_APB_ADDR_W-1:0] paddr_i,
+    input logic [             31:0] pwdata_i,
+    input logic [              3:0] pstrb_i,
+    input logic [              2:0] pprot_i,
+    input logic                     m_axi_arready_i,
+    input logic                     m_axi_rvalid_i,
+    input logic [  HK_AXI_ID_W-1:0] m_axi_rid_i,
+    input logic [HK_AXI_DATA_W-1:0] m_axi_rdata_i,
+    input logic [              1:0] m_axi_rresp_i,
+    input logic                     m_axi_rlast_i,
+    input logic                     m_axi_awready_i,
+    input logic                     m_axi_wready_i,
+    input logic                     m_axi_bvalid_i,
+    input logic [  HK_AXI_ID_W-1:0] m_axi_bid_i,
+    input logic [              1:0] m_axi_bresp_i,
+    input logic                     adc_valid_i,
+    input logic [    HK_CHAN_W-1:0] adc_channel_i,
+    input logic [  HK_SAMPLE_W-1:0] adc_i_i,
+    input logic [  HK_SAMPLE_W-1:0] adc_q_i,
+    input logic                     adc_chirp_i,
+    input logic                     m_axis_tready_i
+);
+
+  // ---------------------------------------------------------------------------
+  // CUT POINTS
+  // ---------------------------------------------------------------------------
+  // The proof script replaces these with free values in every cycle. None of
+  // them feeds a state machine, counter, valid, owner, destination or tag,
+  // because every phase of the request path has a fixed length whatever the
+  // data (the specification's Phase lengths), so the control below them is
+  // the real RTL.
+  //
+  // hk_cfma_real    lane result value and status bits. Valid, owner and
+  //                 destination travel in hk_cfma_lane's own pipeline.
+  // hk_cov_fadd     binary32 sums and products of the averaging passes. The
+  // hk_cov_fmul     pass schedule is the counter of hk_cov_fb.
+  // hk_fp_round     rounding of the peak powers and of the two units above.
+  // hk_sfu_recip    res_o only. The result valid and requester tag are a
+  //                 shift register beside the arithmetic and stay real.
+  // hk_snap_cal     x_o and nonfinite_o only. Valid and index stay real.
+  // hk_spec_peaks   the peak list and den_nan_o. done_o is the scan counter
+  //                 and stays real. A free peak valid only drops reciprocal
+  //                 issues from their fixed slots, it never adds one.
+  // hk_sfu_solver   the whole corrector solver. Its rsqrt requests are free
+  //                 in every cycle, which covers a solver that asks in every
+  //                 cycle. The fixed priority grants it only cycles that
+  //                 neither hk_chol nor hk_spec uses, so its requests cannot
+  //                 move a request-path result.
+  // hk_iqc          the whole corrector. It meets the request path only in
+  //                 the register block (events, status, coefficient reads)
+  //                 and in the solver, so its outputs are free there.
+  //
+  // Values that are never read by any property (row data, tables, the
+  // covariance and factor stores) stay real and fall out of the cone of
+  // influence.
+
+  // ---------------------------------------------------------------------------
+  // RESET
+  // ---------------------------------------------------------------------------
+  // Reset in the first cycle only. The block leaves reset two edges later.
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) first_q <= 1'b0;
+
+  ResetFirst :
+  assume property (@(posedge clk_i) rst_ni == !first_q);
+
+  // ---------------------------------------------------------------------------
+  // DESIGN
+  // ---------------------------------------------------------------------------
+  logic [              31:0] prdata;
+  logic                      pready;
+  logic                      pslverr;
+  logic                      arvalid;
+  logic [   HK_AXI_ID_W-1:0] arid;
+  logic [     HK_ADDR_W-1:0] araddr;
+  logic [               7:0] arlen;
+  logic [               2:0] arsize;
+  logic [               1:0] arburst;
+  logic                      arlock;
+  logic [               3:0] arcache;
+  logic [               2:0] arprot;
+  logic                      rready;
+  logic                      awvalid;
+  logic [   HK_AXI_ID_W-1:0] awid;
+  logic [     HK_ADDR_W-1:0] awaddr;
+  logic [               7:0] awlen;
+  logic [               2:0] awsize;
+  logic [               1:0] awburst;
+  logic                      awlock;
+  logic [               3:0] awcache;
+  logic [               2:0] awprot;
+  logic                      wvalid;
+  logic [ HK_AXI_DATA_W-1:0] wdata;
+  logic [ HK_AXI_STRB_W-1:0] wstrb;
+  logic                      wlast;
+  logic                      bready;
+  logic                      tvalid;
+  logic [ 2*HK_SAMPLE_W-1:0] tdata;
+  logic [HK_AXIS_USER_W-1:0] tuser;
+  logic                      irq;
+
+  hk_rsp u_dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .psel_i         (psel_i),
+      .penable_i      (penable_i),
+      .pwrite_i       (pwrite_i),
+      .paddr_i        (paddr_i),
+      .pwdata_i       (pwdata_i),
+      .pstrb_i        (pstrb_i),
+      .pprot_i        (pprot_i),
+      .prdata_o       (prdata),
+      .pready_o       (pready),
+      .pslverr_o      (pslverr),
+      .m_axi_arvalid_o(arvalid),
+      .m_axi_arready_i(m_axi_arready_i),
+      .m_axi_arid_o   (arid),
+      .m_axi_araddr_o (araddr),
+      .m_axi_arlen_o  (arlen),
+      .m_axi_arsize_o (arsize),
+      .m_axi_arburst_o(arburst),
+      .m_axi_arlock_o (arlock),
+      .m_axi_arcache_o(arcache),
+      .m_axi_arprot_o (arprot),
+      .m_axi_rvalid_i (m_axi_rvalid_i),
+      .m_axi_rready_o (rready),
+      .m_axi_rid_i    (m_axi_rid_i),
+      .m_axi_rdata_i  (m_axi_rdata_i),
+      .m_axi_rresp_i  (m_axi_rresp_i),
+      .m_axi_rlast_i  (m_axi_rlast_i),
+      .m_axi_awvalid_o(awvalid),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_awid_o   (awid),
+      .m_axi_awaddr_o (awaddr),
+      .m_axi_awlen_o  (awlen),
+      .m_axi_awsize_o (awsize),
+      .m_axi_awburst_o(awburst),
+      .m_axi_awlock_o (awlock),
+      .m_axi_awcache_o(awcache),
+      .m_axi_awprot_o (awprot),
+      .m_axi_wvalid_o (wvalid),
+      .m_axi_wready_i (m_axi_wready_i),
+      .m_axi_wdata_o  (wdata),
+      .m_axi_wstrb_o  (wstrb),
+      .m_axi_wlast_o  (wlast),
+      .m_axi_bvalid_i (m_axi_bvalid_i),
+      .m_axi_bready_o (bready),
+      .m_axi_bid_i    (m_axi_bid_i),
+      .m_axi_bresp_i  (m_axi_bresp_i),
+      .adc_valid_i    (adc_valid_i),
+      .adc_channel_i  (adc_channel_i),
+      .adc_i_i        (adc_i_i),
+      .adc_q_i        (adc_q_i),
+      .adc_chirp_i    (adc_chirp_i),
+      .m_axis_tvalid_o(tvalid),
+      .m_axis_tready_i(m_axis_tready_i),
+      .m_axis_tdata_o (tdata),
+      .m_axis_tuser_o (tuser),
+      .irq_o          (irq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // PROPERTIES
+  // ---------------------------------------------------------------------------
+  fv_top_check u_check (
+      .clk_i          (clk_i),
+      .rst_ni         (u_dut.rst_sync_n),
+      .psel_i         (psel_i),
+      .penable_i      (penable_i),
+      .pwrite_i       (pwrite_i),
+      .paddr_i        (paddr_i),
+      .pready_i       (pready),
+      .pslverr_i      (pslverr),
+      .m_axi_arvalid_i(arvalid),
+      .m_axi_arready_i(m_axi_arready_i),
+      .m_axi_rvalid_i (m_axi_rvalid_i),
+      .m_axi_rready_i (rready),
+      .m_axi_rlast_i  (m_axi_rlast_i),
+      .m_axi_awvalid_i(awvalid),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_wvalid_i (wvalid),
+      .m_axi_wready_i (m_axi_wready_i),
+      .m_axi_wdata_i  (wdata[HK_TAG_W-1:0]),
+      .m_axi_wlast_i  (wlast),
+      .m_axi_bvalid_i (m_axi_bvalid_i),
+      .m_axi_bready_i (bready),
+      .ring_space_i   (u_dut.u_ctl.u_writer.ring_space)
+  );
+
+  // ---------------------------------------------------------------------------
+  // APB4 MASTER RULES
+  // ---------------------------------------------------------------------------
+  // Setup before access, signals stable until PREADY, PENABLE low after a
+  // completed transfer. Addresses, data, strobes and timing are otherwise
+  // free, so the host may push, refuse, reconfigure and access tables.
+  logic                     setup_q;
+  logic                     waiting_q;
+  logic                     done_q;
+  logic [HK_APB_ADDR_W-1:0] paddr_q;
+  logic                     pwrite_q;
+  logic [             31:0] pwdata_q;
+  logic [              3:0] pstrb_q;
+
+  always_ff @(posedge clk_i) begin
+    setup_q   <= psel_i && !penable_i;
+    waiting_q <= psel_i && penable_i && !pready;
+    done_q    <= psel_i && penable_i && pready;
+    paddr_q   <= paddr_i;
+    pwrite_q  <= pwrite_i;
+    pwdata_q  <= pwdata_i;
+    pstrb_q   <= pstrb_i;
+  end
+
+  ApbEnableNeedsSelect :
+  assume property (@(posedge clk_i) !penable_i || psel_i);
+  ApbEnableAfterSetup :
+  assume property (@(posedge clk_i) first_q || !penable_i || setup_q || waiting_q);
+  ApbAccessFollowsSetup :
+  assume property (@(posedge clk_i)
+      first_q || !(setup_q || waiting_q) ||
+      (psel_i && penable_i && paddr_i == paddr_q && pwrite_i == pwrite_q &&
+       pwdata_i == pwdata_q && pstrb_i == pstrb_q));
+  ApbIdleAfterDone :
+  assume property (@(posedge clk_i) first_q || !done_q || !penable_i);
+
+  // ---------------------------------------------------------------------------
+  // AXI4 SUBORDINATE RULES
+  // ---------------------------------------------------------------------------
+  // Read data only for an accepted burst, in order on ID 0, RLAST on the last
+  // beat of each burst, and a response only for a burst whose address and
+  // last beat were both accepted. A valid stays up with its payload until its
+  // handshake. Ready signals, gaps and responses are otherwise free, and the
+  // memory is reset with the block.
+  localparam int unsigned COUNT_W = 4;
+  localparam int unsigned BEAT_W = 8;
+
+  logic [COUNT_W-1:0] reads_q;
+  logic [ BEAT_W-1:0] beat_q;
+  logic [COUNT_W-1:0] aw_open_q;
+  logic [COUNT_W-1:0] w_open_q;
+  logic               rvalid_q;
+  logic               rready_q;
+  logic               rlast_q;
+  logic [        1:0] rresp_q;
+  logic               bvalid_q;
+  logic               bready_q;
+  logic [        1:0] bresp_q;
+  logic               ar_fire;
+  logic               r_fire;
+  logic               aw_fire;
+  logic               wlast_fire;
+  logic               b_fire;
+
+  assign ar_fire    = arvalid && m_axi_arready_i;
+  assign r_fire     = m_axi_rvalid_i && rready;
+  assign aw_fire    = awvalid && m_axi_awready_i;
+  assign wlast_fire = wvalid && m_axi_wready_i && wlast;
+  assign b_fire     = m_axi_bvalid_i && bready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_q   <= '0;
+      beat_q    <= '0;
+      aw_open_q <= '0;
+      w_open_q  <= '0;
+    end else begin
+      reads_q   <= reads_q + COUNT_W'(ar_fire) - COUNT_W'(r_fire && m_axi_rlast_i);
+      aw_open_q <= aw_open_q + COUNT_W'(aw_fire) - COUNT_W'(b_fire);
+      w_open_q  <= w_open_q + COUNT_W'(wlast_fire) - COUNT_W'(b_fire);
+      if (r_fire) begin
+        beat_q <= m_axi_rlast_i ? '0 : beat_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rvalid_q <= m_axi_rvalid_i;
+    rready_q <= rready;
+    rlast_q  <= m_axi_rlast_i;
+    rresp_q  <= m_axi_rresp_i;
+    bvalid_q <= m_axi_bvalid_i;
+    bready_q <= bready;
+    bresp_q  <= m_axi_bresp_i;
+  end
+
+  ReadOnlyOutstanding :
+  assume property (@(posedge clk_i) !m_axi_rvalid_i || reads_q != '0);
+  ReadIdZero :
+  assume property (@(posedge clk_i) !m_axi_rvalid_i || m_axi_rid_i == HK_AXI_ID);
+  ReadLastBeat :
+  assume property (@(posedge clk_i)
+      !m_axi_rvalid_i || m_axi_rlast_i == (beat_q == BEAT_W'(HK_BURST_BEATS - 1)));
+  ReadHeld :
+  assume property (@(posedge clk_i)
+      first_q || !rvalid_q || rready_q ||
+      (m_axi_rvalid_i && m_axi_rlast_i == rlast_q && m_axi_rresp_i == rresp_q));
+  ResponseOnlyWritten :
+  assume property (@(posedge clk_i) !m_axi_bvalid_i || (aw_open_q != '0 && w_open_q != '0));
+  ResponseIdZero :
+  assume property (@(posedge clk_i) !m_axi_bvalid_i || m_axi_bid_i == HK_AXI_ID);
+  ResponseHeld :
+  assume property (@(posedge clk_i)
+      first_q || !bvalid_q || bready_q || (m_axi_bvalid_i && m_axi_bresp_i == bresp_q));
+
+endmodule

@@ -1,0 +1,25 @@
+// Request order and latency properties bound into hk_rsp.
+bind hk_rsp fv_top_check u_fv_top_check (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_sync_n),
+    .psel_i         (psel_i),
+    .penable_i      (penable_i),
+    .pwrite_i       (pwrite_i),
+    .paddr_i        (paddr_i),
+    .pready_i       (pready_o),
+    .pslverr_i      (pslverr_o),
+    .m_axi_arvalid_i(m_axi_arvalid_o),
+    .m_axi_arready_i(m_axi_arready_i),
+    .m_axi_rvalid_i (m_axi_rvalid_i),
+    .m_axi_rready_i (m_axi_rready_o),
+    .m_axi_rlast_i  (m_axi_rlast_i),
+    .m_axi_awvalid_i(m_axi_awvalid_o),
+    .m_axi_awready_i(m_axi_awready_i),
+    .m_axi_wvalid_i (m_axi_wvalid_o),
+    .m_axi_wready_i (m_axi_wready_i),
+    .m_axi_wdata_i  (m_axi_wdata_o[hk_pkg::HK_TAG_W-1:0]),
+    .m_axi_wlast_i  (m_axi_wlast_o),
+    .m_axi_bvalid_i (m_axi_bvalid_i),
+    .m_axi_bready_i (m_axi_bready_o),
+    .ring_space_i   (u_ctl.u_writer.ring_space)
+);
