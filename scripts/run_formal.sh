@@ -23,7 +23,7 @@ done
 
 # One proof: status, engine, bound and seconds go to BUILD/NAME.result.
 run_one() {
-  local name="$1" file="dv/formal/$1.sby" start end status mode engine depth bound
+  local name="$1" file="dv/formal/$1.sby" start end status mode engine depth bound required
   start=$(date +%s)
   timeout "$limit" sby -f "$file" -d "$build/$name" >"$build/$name.log" 2>&1
   end=$(date +%s)
@@ -32,10 +32,19 @@ run_one() {
   mode=$(awk '$1 == "mode" {print $2}' "$file")
   depth=$(awk '$1 == "depth" {print $2}' "$file")
   engine=$(awk '/^\[engines\]/ {getline; print; exit}' "$file")
+  # A bounded proof passes only at or past the depth that its file states
+  # it needs, in a "# required depth N" line.
+  required=$(awk '$1 == "#" && $2 == "required" && $3 == "depth" {print $4}' "$file")
   case "$mode:$engine" in
     prove:abc*) bound="unbounded" ;;
     prove:*) bound="unbounded, k-induction depth ${depth:-20}" ;;
-    *) bound="bounded, depth ${depth:-20}" ;;
+    bmc:*)
+      bound="bounded, depth ${depth:-20} of ${required:-?} required"
+      if [ "$status" = "PASS" ] && { [ -z "$required" ] || [ "${depth:-20}" -lt "$required" ]; }; then
+        status="SHORT"
+      fi
+      ;;
+    *) bound="mode ${mode:-?}" ; [ "$status" = "PASS" ] && status="MODE" ;;
   esac
   printf '%s\t%s\t%s\t%s\n' "$status" "$engine" "$bound" "$((end - start))" >"$build/$name.result"
 }
@@ -56,7 +65,7 @@ for name in "${proofs[@]}"; do
     verdict=FAIL
     failed=$((failed + 1))
   fi
-  printf '%s %-16s %-16s %-34s %5ss  %s\n' "$verdict" "$name" "${engine:-?}" "${bound:-?}" \
+  printf '%s %-16s %-16s %-40s %5ss  %s\n' "$verdict" "$name" "${engine:-?}" "${bound:-?}" \
     "${seconds:-?}" "$([ "$verdict" = PASS ] || echo "(sby: ${status}, log $build/$name.log)")"
 done
 echo "${passed} passed, ${failed} failed"

@@ -312,4 +312,267 @@ module fv_top
   assume property (@(posedge clk_i)
       first_q || !bvalid_q || bready_q || (m_axi_bvalid_i && m_axi_bresp_i == bresp_q));
 
+  // ---------------------------------------------------------------------------
+  // INDUCTIVE STRENGTHENING
+  // ---------------------------------------------------------------------------
+  // Counts of the hand-overs between units, and what each unit holds. Every
+  // line below is proved like the properties, and together they make the
+  // order properties inductive. They name internal registers and must follow
+  // when those are renamed.
+  localparam int unsigned PTR_W = $clog2(HK_QUEUE_DEPTH);
+  localparam int unsigned COV_ELAPSED_W = 8;
+  localparam int unsigned CHOL_SUBST_FROM = HK_CHOL_CYCLES - 2;
+  localparam int unsigned CHOL_RELEASE_AT = HK_CHOL_CYCLES + HK_SUB_ISSUE;
+  localparam int unsigned CHOL_DEN_LAST_AT = HK_CHOL_CYCLES + HK_SUB_CYCLES;
+  localparam int unsigned SPEC_DONE_COUNT = HK_ANGLES / 2 + 3;
+  localparam int unsigned SPEC_RECORD = 1 + HK_SFU_LAT + 2 + HK_PEAKS;
+
+  logic                live;
+  logic                live_q;
+  logic                first_live;
+  logic [HK_TAG_W-1:0] pops_q;
+  logic [HK_TAG_W-1:0] covs_q;
+  logic [HK_TAG_W-1:0] chols_q;
+  logic [HK_TAG_W-1:0] dens_q;
+  logic [HK_TAG_W-1:0] results_q;
+
+  assign live = u_dut.rst_sync_n;
+  assign first_live = live && !live_q;
+
+  always_ff @(posedge clk_i or negedge live) begin
+    if (!live) begin
+      live_q    <= 1'b0;
+      pops_q    <= '0;
+      covs_q    <= '0;
+      chols_q   <= '0;
+      dens_q    <= '0;
+      results_q <= '0;
+    end else begin
+      live_q    <= 1'b1;
+      pops_q    <= pops_q + HK_TAG_W'(u_dut.req_pop);
+      covs_q    <= covs_q + HK_TAG_W'(u_dut.lane_start);
+      chols_q   <= chols_q + HK_TAG_W'(u_dut.chol_start);
+      dens_q    <= dens_q + HK_TAG_W'(u_dut.den_last);
+      results_q <= results_q + HK_TAG_W'(u_dut.res_valid);
+    end
+  end
+
+  // Register block, as the request queue proof states it
+  localparam logic [HK_APB_ADDR_W-1:2] WORD_TAB_DATA = 10'(12'h038 >> 2);
+
+  logic transfer;
+  logic table_transfer;
+  logic in_push;
+
+  assign transfer = u_dut.u_ctl.u_regs.xfer_q;
+  assign table_transfer = transfer && paddr_i[HK_APB_ADDR_W-1:2] == WORD_TAB_DATA;
+  assign in_push = psel_i && pwrite_i && paddr_i[HK_APB_ADDR_W-1:2] == 10'(12'h018 >> 2);
+
+  TransferState :
+  assert property (@(posedge clk_i)
+      !live || transfer == ((setup_q || waiting_q) && !first_live));
+  TransferIdle :
+  assert property (@(posedge clk_i)
+      !live || transfer ||
+      (!pready && u_dut.u_ctl.u_regs.tab_wait_q == '0 && !u_dut.u_ctl.u_regs.push_q));
+  TransferRegister :
+  assert property (@(posedge clk_i)
+      !live || !transfer || table_transfer ||
+      (pready && u_dut.u_ctl.u_regs.tab_wait_q == '0 &&
+       u_dut.u_ctl.u_regs.push_q == (in_push && !u_dut.u_ctl.u_regs.slverr_q)));
+  TransferTable :
+  assert property (@(posedge clk_i)
+      !live || !table_transfer ||
+      (pready == (u_dut.u_ctl.u_regs.tab_wait_q == '0) &&
+       u_dut.u_ctl.u_regs.tab_wait_q != 2'd3 && !u_dut.u_ctl.u_regs.push_q));
+  RegisterTag :
+  assert property (@(posedge clk_i)
+      !live || (u_dut.u_ctl.u_regs.tag_q == u_check.pushes_q &&
+                (!u_dut.u_ctl.u_regs.push_q || u_dut.u_ctl.u_regs.push_desc_q.tag == u_check.pushes_q)));
+
+  // Request queue
+  req_desc_t [HK_QUEUE_DEPTH-1:0] entry;
+  logic      [HK_QUEUE_DEPTH-1:0] entry_ok;
+  logic      [       PTR_W-1:0] read_ptr;
+  logic      [    HK_TAG_W-1:0] queued;
+
+  assign read_ptr = u_dut.u_ctl.u_queue.rd_ptr_q;
+  assign queued = u_check.pushes_q - pops_q;
+
+  for (genvar slot = 0; slot < HK_QUEUE_DEPTH; slot++) begin : g_entry
+    assign entry[slot] = u_dut.u_ctl.u_queue.u_ram.g_flops.mem_q[slot];
+  end
+
+  always_comb begin
+    for (int unsigned offset = 0; offset < HK_QUEUE_DEPTH; offset++) begin
+      entry_ok[offset] = HK_TAG_W'(offset) >= queued ||
+          entry[PTR_W'(read_ptr + PTR_W'(offset))].tag == pops_q + HK_TAG_W'(offset);
+    end
+  end
+
+  QueueCount :
+  assert property (@(posedge clk_i)
+      !live || (queued <= HK_TAG_W'(HK_QUEUE_DEPTH) &&
+                HK_TAG_W'(u_dut.u_ctl.u_queue.count_q) == queued &&
+                u_dut.u_ctl.u_queue.wr_ptr_q == PTR_W'(read_ptr + PTR_W'(queued))));
+  QueueEntries :
+  assert property (@(posedge clk_i) !live || entry_ok == '1);
+  QueueHead :
+  assert property (@(posedge clk_i)
+      !live || (u_dut.u_ctl.u_queue.bypass_q ? u_dut.u_ctl.u_queue.bypass_desc_q.tag :
+                req_desc_t'(u_dut.u_ctl.u_queue.u_ram.g_flops.rdata_q).tag) ==
+               entry[read_ptr].tag);
+
+  // Row fetch: one row fetched or offered, carrying the last popped tag
+  logic snap_idle;
+  logic snap_fetching;
+
+  assign snap_idle = u_dut.u_snap.state_q == SNAP_IDLE;
+  assign snap_fetching = u_dut.u_snap.state_q == SNAP_FETCH && !u_dut.u_snap.u_reader.beat_last_q;
+
+  SnapState :
+  assert property (@(posedge clk_i)
+      !live || (u_dut.u_snap.state_q inside {SNAP_IDLE, SNAP_FETCH, SNAP_DRAIN} &&
+                u_dut.u_snap.ready_q != 2'b11 && (snap_idle || u_dut.u_snap.ready_q == '0)));
+  SnapHolds :
+  assert property (@(posedge clk_i)
+      !live || (pops_q - covs_q == HK_TAG_W'(!snap_idle || u_dut.u_snap.ready_q != '0)));
+  SnapFillTag :
+  assert property (@(posedge clk_i)
+      !live || snap_idle || u_dut.u_snap.ctx_q[u_dut.u_snap.fill_q].tag == pops_q - 1'b1);
+  SnapReadyTag :
+  assert property (@(posedge clk_i)
+      !live || u_dut.u_snap.ready_q == '0 ||
+      u_dut.u_snap.ctx_q[u_dut.u_snap.ready_q[1]].tag == pops_q - 1'b1);
+  SnapRows :
+  assert property (@(posedge clk_i)
+      !live || (u_check.rows_q == pops_q - HK_TAG_W'(snap_fetching) && u_check.burst_q == '0));
+  SnapReaderQuiet :
+  assert property (@(posedge clk_i)
+      !live || snap_fetching ||
+      (!u_dut.u_snap.u_reader.active_q && u_dut.u_snap.u_reader.reads_q == '0 &&
+       !u_dut.u_snap.u_reader.arvalid_q && reads_q == '0 && beat_q == '0 &&
+       u_dut.u_snap.u_reader.beat_q == '0));
+  SnapReaderActive :
+  assert property (@(posedge clk_i)
+      !live || !snap_fetching ||
+      (u_dut.u_snap.u_reader.active_q && 32'(reads_q) == 32'(u_dut.u_snap.u_reader.reads_q) &&
+       32'(beat_q) == 32'(u_dut.u_snap.u_reader.beat_q) &&
+       (u_dut.u_snap.u_reader.arvalid_q ?
+            (u_dut.u_snap.u_reader.bursts_q == '0 && reads_q == '0 && beat_q == '0) :
+            (u_dut.u_snap.u_reader.bursts_q == 1'b1 && reads_q == 4'd1))));
+
+  // Covariance
+  logic                     cov_active;
+  logic [COV_ELAPSED_W-1:0] cov_elapsed;
+
+  assign cov_active = u_dut.u_cov.state_q inside {COV_ACCUM, COV_DRAIN, COV_DIAG, COV_MIRROR};
+  assign cov_elapsed = COV_ELAPSED_W'(u_dut.u_cov.snap_q) * COV_ELAPSED_W'(HK_COV_PERIOD) +
+      COV_ELAPSED_W'(u_dut.u_cov.period_q);
+
+  CovState :
+  assert property (@(posedge clk_i)
+      !live || (u_dut.u_cov.state_q inside
+                {COV_IDLE, COV_ACCUM, COV_DRAIN, COV_DIAG, COV_MIRROR, COV_HANDOVER} &&
+                covs_q - chols_q == HK_TAG_W'(cov_active)));
+  CovTag :
+  assert property (@(posedge clk_i)
+      !live || u_dut.u_cov.state_q == COV_IDLE || u_dut.u_cov.ctx_q.tag == covs_q - 1'b1);
+
+  // Cholesky and substitution, and how they overlap the next covariance
+  logic chol_busy;
+
+  assign chol_busy = u_dut.u_chol.state_q != CHOL_IDLE;
+
+  CholPhase :
+  assert property (@(posedge clk_i)
+      !live || (chols_q - dens_q == HK_TAG_W'(chol_busy) &&
+                (!chol_busy ||
+                 (u_dut.u_chol.cycle_q >= 1 && u_dut.u_chol.cycle_q <= CHOL_DEN_LAST_AT &&
+                  (u_dut.u_chol.state_q == CHOL_FACTOR) == (u_dut.u_chol.cycle_q < HK_CHOL_CYCLES) &&
+                  (u_dut.u_chol.state_q == CHOL_DRAIN) ==
+                      (u_dut.u_chol.cycle_q >= CHOL_RELEASE_AT)))));
+  CholSubst :
+  assert property (@(posedge clk_i)
+      !live || (u_dut.u_chol.u_subst.active_q ==
+                    (chol_busy && u_dut.u_chol.cycle_q >= CHOL_SUBST_FROM) &&
+                (!u_dut.u_chol.u_subst.active_q ||
+                 32'(u_dut.u_chol.u_subst.phase_q) ==
+                     32'(u_dut.u_chol.cycle_q) - CHOL_SUBST_FROM) &&
+                !u_dut.u_chol.u_subst.den_last_q == !(u_dut.u_chol.state_q == CHOL_DRAIN &&
+                                                       u_dut.u_chol.cycle_q == CHOL_DEN_LAST_AT) &&
+                !u_dut.u_chol.u_subst.release_q == !(u_dut.u_chol.state_q == CHOL_DRAIN &&
+                                                      u_dut.u_chol.cycle_q == CHOL_RELEASE_AT)));
+  CholTag :
+  assert property (@(posedge clk_i)
+      !live || !chol_busy || u_dut.u_chol.ctx_q.req.tag == chols_q - 1'b1);
+  CholOwnsLanes :
+  assert property (@(posedge clk_i)
+      !live || ((u_dut.u_cov.state_q == COV_HANDOVER) ==
+                (chol_busy && (u_dut.u_chol.state_q != CHOL_DRAIN ||
+                               u_dut.u_chol.cycle_q == CHOL_RELEASE_AT))));
+  CholDrainOverlap :
+  assert property (@(posedge clk_i)
+      !live || !(chol_busy && cov_active) ||
+      (u_dut.u_chol.state_q == CHOL_DRAIN && u_dut.u_cov.state_q == COV_ACCUM &&
+       32'(cov_elapsed) + CHOL_RELEASE_AT < 32'(u_dut.u_chol.cycle_q)));
+
+  // Spectrum, which finishes long before the next hand-over
+  logic                     spec_busy;
+  logic [COV_ELAPSED_W-1:0] spec_elapsed;
+
+  assign spec_busy = u_dut.u_spec.state_q inside {SPEC_SEARCH, SPEC_POWER};
+  assign spec_elapsed = (u_dut.u_spec.state_q == SPEC_SEARCH) ?
+      COV_ELAPSED_W'(u_dut.u_spec.u_peaks.cnt_q) :
+      COV_ELAPSED_W'(SPEC_DONE_COUNT + 1) + COV_ELAPSED_W'(u_dut.u_spec.cnt_q);
+
+  SpecPhase :
+  assert property (@(posedge clk_i)
+      !live || (dens_q - results_q == HK_TAG_W'(spec_busy) &&
+                (u_dut.u_spec.state_q != SPEC_SEARCH ||
+                 (u_dut.u_spec.u_peaks.busy_q &&
+                  u_dut.u_spec.u_peaks.cnt_q <= SPEC_DONE_COUNT)) &&
+                (u_dut.u_spec.state_q != SPEC_POWER || u_dut.u_spec.cnt_q <= SPEC_RECORD)));
+  SpecTag :
+  assert property (@(posedge clk_i)
+      !live || !spec_busy || u_dut.u_spec.tag_q == dens_q - 1'b1);
+  SpecOverlap :
+  assert property (@(posedge clk_i)
+      !live || !spec_busy ||
+      (!chol_busy && (u_dut.u_cov.state_q == COV_IDLE ||
+                      (u_dut.u_cov.state_q == COV_ACCUM &&
+                       cov_elapsed <= spec_elapsed + COV_ELAPSED_W'(9)))));
+
+  // Result writer and credits
+  localparam int unsigned SLOT_W = $clog2(HK_RESULT_SLOTS);
+
+  logic [       HK_TAG_W-1:0] in_fifo;
+  logic [       HK_TAG_W-1:0] credited;
+  logic [HK_RESULT_SLOTS-1:0] fifo_ok;
+
+  assign in_fifo  = results_q - u_check.records_q;
+  assign credited = covs_q - u_check.records_q;
+
+  always_comb begin
+    for (int unsigned offset = 0; offset < HK_RESULT_SLOTS; offset++) begin
+      fifo_ok[offset] = HK_TAG_W'(offset) >= in_fifo ||
+          u_dut.u_ctl.u_writer.fifo_q[SLOT_W'(u_dut.u_ctl.u_writer.fifo_rd_q + SLOT_W'(offset))].tag ==
+          u_check.records_q + HK_TAG_W'(offset);
+    end
+  end
+
+  WriterFifo :
+  assert property (@(posedge clk_i)
+      !live || (32'(in_fifo) == 32'(u_dut.u_ctl.u_writer.fifo_count_q) &&
+                u_dut.u_ctl.u_writer.fifo_wr_q ==
+                    SLOT_W'(u_dut.u_ctl.u_writer.fifo_rd_q + SLOT_W'(in_fifo)) &&
+                fifo_ok == '1));
+  WriterCredits :
+  assert property (@(posedge clk_i)
+      !live || (credited <= HK_TAG_W'(HK_RESULT_SLOTS) &&
+                32'(u_dut.u_ctl.u_writer.credits_q) == HK_RESULT_SLOTS - 32'(credited)));
+  WriterBeat :
+  assert property (@(posedge clk_i)
+      !live || !u_dut.u_ctl.u_writer.wvalid_q || in_fifo != '0);
+
 endmodule
