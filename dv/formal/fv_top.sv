@@ -369,8 +369,7 @@ module fv_top
   assign in_push = psel_i && pwrite_i && paddr_i[HK_APB_ADDR_W-1:2] == 10'(12'h018 >> 2);
 
   TransferState :
-  assert property (@(posedge clk_i)
-      !live || transfer == ((setup_q || waiting_q) && !first_live));
+  assert property (@(posedge clk_i) !live || transfer == ((setup_q || waiting_q) && !first_live));
   TransferIdle :
   assert property (@(posedge clk_i)
       !live || transfer ||
@@ -393,11 +392,14 @@ module fv_top
   // Request queue
   req_desc_t [HK_QUEUE_DEPTH-1:0] entry;
   logic      [HK_QUEUE_DEPTH-1:0] entry_ok;
-  logic      [       PTR_W-1:0] read_ptr;
-  logic      [    HK_TAG_W-1:0] queued;
+  logic      [         PTR_W-1:0] read_ptr;
+  logic      [      HK_TAG_W-1:0] queued;
+  req_desc_t                      queue_head;
 
   assign read_ptr = u_dut.u_ctl.u_queue.rd_ptr_q;
   assign queued = u_check.pushes_q - pops_q;
+  assign queue_head = u_dut.u_ctl.u_queue.bypass_q ? u_dut.u_ctl.u_queue.bypass_desc_q :
+      req_desc_t'(u_dut.u_ctl.u_queue.u_ram.g_flops.rdata_q);
 
   for (genvar slot = 0; slot < HK_QUEUE_DEPTH; slot++) begin : g_entry
     assign entry[slot] = u_dut.u_ctl.u_queue.u_ram.g_flops.mem_q[slot];
@@ -418,10 +420,7 @@ module fv_top
   QueueEntries :
   assert property (@(posedge clk_i) !live || entry_ok == '1);
   QueueHead :
-  assert property (@(posedge clk_i)
-      !live || (u_dut.u_ctl.u_queue.bypass_q ? u_dut.u_ctl.u_queue.bypass_desc_q.tag :
-                req_desc_t'(u_dut.u_ctl.u_queue.u_ram.g_flops.rdata_q).tag) ==
-               entry[read_ptr].tag);
+  assert property (@(posedge clk_i) !live || queue_head.tag == entry[read_ptr].tag);
 
   // Row fetch: one row fetched or offered, carrying the last popped tag
   logic snap_idle;
@@ -534,8 +533,7 @@ module fv_top
                   u_dut.u_spec.u_peaks.cnt_q <= SPEC_DONE_COUNT)) &&
                 (u_dut.u_spec.state_q != SPEC_POWER || u_dut.u_spec.cnt_q <= SPEC_RECORD)));
   SpecTag :
-  assert property (@(posedge clk_i)
-      !live || !spec_busy || u_dut.u_spec.tag_q == dens_q - 1'b1);
+  assert property (@(posedge clk_i) !live || !spec_busy || u_dut.u_spec.tag_q == dens_q - 1'b1);
   SpecOverlap :
   assert property (@(posedge clk_i)
       !live || !spec_busy ||
@@ -572,7 +570,6 @@ module fv_top
       !live || (credited <= HK_TAG_W'(HK_RESULT_SLOTS) &&
                 32'(u_dut.u_ctl.u_writer.credits_q) == HK_RESULT_SLOTS - 32'(credited)));
   WriterBeat :
-  assert property (@(posedge clk_i)
-      !live || !u_dut.u_ctl.u_writer.wvalid_q || in_fifo != '0);
+  assert property (@(posedge clk_i) !live || !u_dut.u_ctl.u_writer.wvalid_q || in_fifo != '0);
 
 endmodule
