@@ -539,7 +539,7 @@ module fv_top
       !live || !spec_busy ||
       (!chol_busy && (u_dut.u_cov.state_q == COV_IDLE ||
                       (u_dut.u_cov.state_q == COV_ACCUM &&
-                       cov_elapsed <= spec_elapsed + COV_ELAPSED_W'(9)))));
+                       cov_elapsed <= spec_elapsed + COV_ELAPSED_W'(8)))));
 
   // Result writer and credits
   localparam int unsigned SLOT_W = $clog2(HK_RESULT_SLOTS);
@@ -571,5 +571,187 @@ module fv_top
                 32'(u_dut.u_ctl.u_writer.credits_q) == HK_RESULT_SLOTS - 32'(credited)));
   WriterBeat :
   assert property (@(posedge clk_i) !live || !u_dut.u_ctl.u_writer.wvalid_q || in_fifo != '0);
+
+  // ---------------------------------------------------------------------------
+  // LATENCY STRENGTHENING
+  // ---------------------------------------------------------------------------
+  // Each request's age since its last row beat, by the unit that holds it.
+  // Once a covariance starts, every phase has its fixed length, so the age is
+  // at most HK_FETCH_LEAD plus the time since the start. Before the start the
+  // fetch gate keeps age plus lane countdown within HK_FETCH_LEAD. Under the
+  // conditions of the bound a record leaves three cycles after it is ready,
+  // and the writer and credits are free again long before the next record.
+  localparam int unsigned ELAPSED_W = 10;
+  localparam int unsigned SINCE_W = 8;
+  // first mirror read of hk_cov_fb, after the diagonal, trace, load and G passes
+  localparam int unsigned FB_MIRROR_READ = 12 + 3 * HK_SUB_LEN + HK_SUB_LEN / 2;
+  localparam int unsigned AT_CHOL = HK_COV_CYCLES + HK_FB_CYCLES;
+  localparam int unsigned AT_SPEC = AT_CHOL + CHOL_DEN_LAST_AT + 1;
+  localparam int unsigned AT_WRITER = AT_SPEC + SPEC_DONE_COUNT + 1 + SPEC_RECORD + 1;
+
+  logic [ ELAPSED_W-1:0] cov_time;
+  logic [ ELAPSED_W-1:0] lane_time;
+  logic [ ELAPSED_W-1:0] spec_time;
+  logic [ ELAPSED_W-1:0] writer_time;
+  logic [ ELAPSED_W-1:0] age           [4];
+  logic [ ELAPSED_W-1:0] age_waiting;
+  logic [ ELAPSED_W-1:0] age_cov;
+  logic [ ELAPSED_W-1:0] age_chol;
+  logic [ ELAPSED_W-1:0] age_spec;
+  logic [ ELAPSED_W-1:0] age_writer;
+  logic [   SINCE_W-1:0] since_pop_q;
+  logic [HK_COUNT_W-1:0] lane_left;
+  logic                  lanes_held;
+  logic                  conditions;
+  logic [ ELAPSED_W-1:0] response_time;
+
+  for (genvar slot = 0; slot < 4; slot++) begin : g_age
+    assign age[slot] = ELAPSED_W'(u_check.age_q[slot]);
+  end
+
+  assign conditions = u_check.conditions_q;
+  assign response_time = ELAPSED_W'(AT_WRITER + 3 - HK_LANE_WORK) + ELAPSED_W'(u_check.b_wait_q);
+  assign lane_left = u_dut.lane_left;
+  assign lanes_held = cov_active || u_dut.u_cov.state_q == COV_HANDOVER;
+
+  always_comb begin
+    unique case (u_dut.u_cov.state_q)
+      COV_ACCUM: cov_time = ELAPSED_W'(1) + cov_elapsed;
+      COV_DRAIN: cov_time = ELAPSED_W'(1 + HK_COV_ISSUE) + ELAPSED_W'(u_dut.u_cov.drain_q);
+      COV_DIAG, COV_MIRROR:
+      cov_time = ELAPSED_W'(HK_COV_CYCLES) + ELAPSED_W'(u_dut.u_cov.u_fb.cnt_q);
+      default: cov_time = '0;
+    endcase
+    lane_time = cov_active ? cov_time : ELAPSED_W'(AT_CHOL) + ELAPSED_W'(u_dut.u_chol.cycle_q);
+    spec_time = ELAPSED_W'(AT_SPEC) + ELAPSED_W'(spec_elapsed);
+    unique case (u_dut.u_ctl.u_writer.state_q)
+      WR_ADDR: writer_time = ELAPSED_W'(AT_WRITER + 1);
+      WR_DATA: writer_time = ELAPSED_W'(AT_WRITER + 2);
+      default: writer_time = ELAPSED_W'(AT_WRITER);
+    endcase
+    age_waiting = age[covs_q[1:0]];
+    age_cov     = age[2'(covs_q-1'b1)];
+    age_chol    = age[2'(chols_q-1'b1)];
+    age_spec    = age[2'(dens_q-1'b1)];
+    age_writer  = age[u_check.records_q[1:0]];
+  end
+
+  always_ff @(posedge clk_i or negedge live) begin
+    if (!live) begin
+      since_pop_q <= '0;
+    end else if (u_dut.req_pop) begin
+      since_pop_q <= SINCE_W'(1);
+    end else if (since_pop_q != '1) begin
+      since_pop_q <= since_pop_q + 1'b1;
+    end
+  end
+
+  CovCounters :
+  assert property (@(posedge clk_i)
+      !live || ((u_dut.u_cov.state_q != COV_ACCUM ||
+                 (u_dut.u_cov.snap_q < HK_SNAPSHOTS && u_dut.u_cov.period_q < HK_COV_PERIOD)) &&
+                (u_dut.u_cov.state_q != COV_DRAIN || u_dut.u_cov.drain_q < HK_LANE_STAGES + 1) &&
+                (u_dut.u_cov.u_fb.busy_q == (u_dut.u_cov.state_q inside {COV_DIAG, COV_MIRROR})) &&
+                (!u_dut.u_cov.u_fb.busy_q || u_dut.u_cov.u_fb.cnt_q <= HK_FB_CYCLES) &&
+                (u_dut.u_cov.state_q != COV_DIAG || u_dut.u_cov.u_fb.cnt_q <= FB_MIRROR_READ) &&
+                (u_dut.u_cov.state_q != COV_MIRROR || u_dut.u_cov.u_fb.cnt_q > FB_MIRROR_READ)));
+  LaneCountdown :
+  assert property (@(posedge clk_i)
+      !live || 32'(lane_left) == ((lanes_held && lane_time <= HK_LANE_WORK) ?
+                                  HK_LANE_WORK + 1 - 32'(lane_time) : 0));
+  FetchGate :
+  assert property (@(posedge clk_i)
+      !live || !snap_fetching ||
+      (since_pop_q != '0 &&
+       (lane_left == '0 || 32'(lane_left) + 32'(since_pop_q) <= HK_FETCH_LEAD)));
+  AgeBeforeStart :
+  assert property (@(posedge clk_i)
+      !live || !conditions || u_check.rows_q == covs_q ||
+      ((u_dut.u_snap.state_q != SNAP_FETCH || age_waiting == ELAPSED_W'(1)) &&
+       (u_dut.u_snap.state_q != SNAP_DRAIN ||
+        32'(age_waiting) + 32'(u_dut.u_snap.drain_q) == HK_CAL_CYCLES) &&
+       (lane_left == '0 ? age_waiting <= ELAPSED_W'(HK_CAL_CYCLES) :
+        32'(age_waiting) + 32'(lane_left) <= HK_FETCH_LEAD)));
+  AgeOnLanes :
+  assert property (@(posedge clk_i)
+      !live || !conditions ||
+      ((!cov_active || 32'(age_cov) <= HK_FETCH_LEAD + 32'(cov_time)) &&
+       (!chol_busy || 32'(age_chol) <= HK_FETCH_LEAD + AT_CHOL + 32'(u_dut.u_chol.cycle_q))));
+  AgeInSpectrum :
+  assert property (@(posedge clk_i)
+      !live || !conditions || !spec_busy || 32'(age_spec) <= HK_FETCH_LEAD + 32'(spec_time));
+  AgeInWriter :
+  assert property (@(posedge clk_i)
+      !live || !conditions || in_fifo == '0 ||
+      (in_fifo == HK_TAG_W'(1) && u_dut.u_ctl.u_writer.state_q != WR_RESP &&
+       32'(age_writer) <= HK_FETCH_LEAD + 32'(writer_time)));
+  WriterSteps :
+  assert property (@(posedge clk_i)
+      !live || !conditions ||
+      ((u_dut.u_ctl.u_writer.state_q != WR_ADDR ||
+        (u_dut.u_ctl.u_writer.beat_q == '0 && !u_dut.u_ctl.u_writer.data_done_q &&
+         u_dut.u_ctl.u_writer.wvalid_q && u_dut.u_ctl.u_writer.awvalid_q)) &&
+       (u_dut.u_ctl.u_writer.state_q != WR_DATA ||
+        (u_dut.u_ctl.u_writer.beat_q == 1'b1 && u_dut.u_ctl.u_writer.wvalid_q &&
+         !u_dut.u_ctl.u_writer.awvalid_q)) &&
+       (!(u_dut.u_ctl.u_writer.state_q inside {WR_IDLE, WR_RESP}) ||
+        (!u_dut.u_ctl.u_writer.wvalid_q && !u_dut.u_ctl.u_writer.awvalid_q &&
+         u_dut.u_ctl.u_writer.beat_q == '0))));
+  WriterAhead :
+  assert property (@(posedge clk_i)
+      !live || !conditions ||
+      ((in_fifo == '0 || (!chol_busy && !spec_busy &&
+                          (!lanes_held || lane_time + ELAPSED_W'(HK_LANE_WORK) <= writer_time))) &&
+       (u_dut.u_ctl.u_writer.state_q != WR_RESP ||
+        (!spec_busy &&
+         (!lanes_held || lane_time <= response_time) &&
+         (!chol_busy || ELAPSED_W'(AT_CHOL) + ELAPSED_W'(u_dut.u_chol.cycle_q) <= response_time)))));
+  CreditsFree :
+  assert property (@(posedge clk_i)
+      !live || !conditions || credited <= HK_TAG_W'(1 + 32'(cov_active)));
+
+  // ---------------------------------------------------------------------------
+  // PROGRESS STRENGTHENING
+  // ---------------------------------------------------------------------------
+  // The oldest request outstanding is popped at once, because everything
+  // before it has left, then fetched within the memory limits, then written
+  // within its age bound.
+  localparam int unsigned MEM_LIMIT = 64;
+  localparam int unsigned FETCH_MAX = 2 + MEM_LIMIT + HK_ROW_BEATS * (MEM_LIMIT + 1);
+
+  logic [HK_TAG_W-1:0] outstanding;
+  logic [HK_TAG_W-1:0] pending;
+
+  assign outstanding = u_check.pushes_q - u_check.records_q;
+  assign pending = u_check.rows_q - u_check.records_q;
+
+  SnapBusy :
+  assert property (@(posedge clk_i)
+      !live || (u_dut.u_snap.live_q == live_q && u_dut.u_snap.busy_q != 2'b11 &&
+                (u_dut.u_snap.busy_q == '0 || u_dut.u_snap.busy_q[u_dut.u_snap.window_q]) &&
+                (u_dut.u_snap.busy_q != '0) ==
+                    (u_dut.u_cov.state_q == COV_ACCUM ||
+                     (u_dut.u_cov.state_q == COV_DRAIN && u_dut.u_cov.drain_q == '0))));
+  ReadCount :
+  assert property (@(posedge clk_i) !live || 32'(u_check.reads_q) == 32'(reads_q));
+  OldestQueued :
+  assert property (@(posedge clk_i)
+      !live || !conditions || outstanding == '0 || pops_q != u_check.records_q ||
+      u_check.oldest_q <= 1);
+  OldestFetching :
+  assert property (@(posedge clk_i)
+      !live || !conditions || outstanding == '0 || pops_q == u_check.records_q ||
+      pending != '0 || (snap_fetching && 32'(u_check.oldest_q) <= 32'(since_pop_q) + 1));
+  FetchTime :
+  assert property (@(posedge clk_i)
+      !live || !conditions || !snap_fetching ||
+      (u_dut.u_snap.u_reader.arvalid_q ?
+           32'(since_pop_q) == 1 + 32'(u_check.ar_wait_q) :
+           32'(since_pop_q) <= 2 + MEM_LIMIT + 32'(beat_q) * (MEM_LIMIT + 1) +
+                               32'(u_check.r_wait_q)));
+  OldestFetched :
+  assert property (@(posedge clk_i)
+      !live || !conditions || pending == '0 ||
+      32'(u_check.oldest_q) <= 32'(age[u_check.records_q[1:0]]) + FETCH_MAX);
 
 endmodule

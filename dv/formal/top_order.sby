@@ -12,7 +12,6 @@ cutpoint -blackbox
 cutpoint w:u_dut.u_sfu.u_recip.res_o w:u_dut.u_snap.u_cal.x_o w:u_dut.u_snap.u_cal.nonfinite_o
 cutpoint w:u_dut.u_spec.u_peaks.peak_valid_o w:u_dut.u_spec.u_peaks.peak_angle_o w:u_dut.u_spec.u_peaks.peak_den_o w:u_dut.u_spec.u_peaks.den_nan_o
 prep -top fv_top
-chformal -remove c:*RecordWithinBound c:*RecordForEveryPush
 
 [files]
 rtl/hk_pkg.sv
