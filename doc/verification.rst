@@ -406,13 +406,17 @@ the block with SymbiYosys at the proof size (``HK_PROOF_SIZE``: four-element
 subarrays, two lanes, eight angles). Each proof is one file
 ``dv/formal/NAME.sby`` and a harness ``dv/formal/fv_UNIT.sv`` that
 instantiates a single unit, assumes reset in the first cycle and adds ghost
-logic. Yosys reads the sources with ``read_slang -DHK_FORMAL
+logic. One proof, ``top_order``, takes the whole of ``hk_rsp`` instead (see
+Whole-top proof below). Yosys reads the sources with ``read_slang -DHK_FORMAL
 -DHK_PROOF_SIZE``, so the units' one-expression ``HK_PROVE`` lines are proved
 together with the harness properties, while ``HK_ASSERT`` stays with
 simulation. ``make formal`` runs ``scripts/run_formal.sh``, which starts every
 proof at once (eight jobs, work folders in the build folder), prints one line
 per proof with its engine and bound and ends with ``N passed, N failed``. A
-proof that ends undecided or with an error is counted as failed.
+proof that ends undecided or with an error is counted as failed. A bounded
+proof (``mode bmc``) must state the depth it needs in a line ``# required
+depth N`` of its file, and it is counted as failed when it has none or its
+depth is below it.
 
 An input that the harness does not drive is free in every cycle, so operand
 values, table words, solver outputs and special-function results take any
@@ -516,9 +520,21 @@ name internal registers and must follow when those are renamed.
      - smtbmc yices
      - unbounded, k-induction depth 8
      - 12 s
+   * - ``top_order``
+     - ``hk_rsp``
+     - Every accepted push gives exactly one record, records leave in push
+       order, each record's WLAST comes within ``HK_LATENCY_BOUND`` of its
+       row's last R beat, and while requests are outstanding a record leaves
+       at least every ``PROGRESS_BOUND`` cycles (below).
+     - smtbmc yices
+     - unbounded, k-induction depth 8
+     - 42 s
 
 The times are wall-clock seconds of one ``make formal`` run with all nine
-proofs in parallel on eight cores, 1 minute 40 seconds in all.
+proofs in parallel on eight cores, 1 minute 40 seconds in all. ``top_order`` was added later and timed in a run of
+``scripts/run_formal.sh`` with ``FORMAL_JOBS=2`` (two proofs at a time, on
+eight cores shared with other builds), in which all ten proofs passed in
+about 6 minutes and the others took between 3 and 211 seconds.
 
 Accumulation order
 ~~~~~~~~~~~~~~~~~~
@@ -571,10 +587,9 @@ shows it on ``row_ctx_o``, ``cov_timing`` in the hand-over context,
 ``writer_timing`` in the first write beat. Each unit holds one request at a
 time except the two buffers of ``hk_snap``, whose pop rule keeps only one row
 fetched or offered, and the record FIFO of the writer, proved to keep order.
-We did not prove the tag path through ``hk_rsp`` as one model. One request
-at the proof size takes about 600 cycles from push to record, and a bounded
-check of the covariance unit alone reached only about 70 cycles in four
-minutes, so a check of the whole top to that depth does not fit the run time.
+The whole-top proof ``top_order`` now proves the order at the ports of
+``hk_rsp`` with every unit in place, so the chain above is no longer the
+only argument.
 
 Latency bound
 ~~~~~~~~~~~~~
@@ -589,7 +604,7 @@ phase proofs. At the proof size the constants are:
      - Cycles
      - Proof
    * - last R beat to row offered, ``HK_CAL_CYCLES``
-     - 13, exactly
+     - 16, exactly
      - ``snap_timing``
    * - row offered to covariance start, ``HK_FETCH_LEAD``
      - below 192
@@ -607,7 +622,7 @@ phase proofs. At the proof size the constants are:
      - at most 8
      - ``writer_timing``
    * - total, ``HK_LATENCY_BOUND``
-     - at most 579
+     - at most 582
      -
 
 The second row composes three proofs. A row is fetched only when
@@ -622,6 +637,133 @@ specification's conditions: a free result credit (the ring not full), AWREADY
 and WREADY high, and the write response of the previous record received
 before the next record is ready. Every proof in the table is unbounded, so
 no depth limits the bound.
+
+``top_order`` proves the same bound at the ports of the whole block, with
+the real neighbours in place of the assumptions at each unit boundary. The
+composition above remains the explanation of where the cycles go, and its
+conditions are the conditions of the whole-top property. The whole-top
+proof adds one that the specification's Latency bound section does not
+state: the write response of a record must come in time, which we take as 64
+cycles. Without it the writer holds the next record, and with it the credit
+of the request behind.
+
+Whole-top proof
+~~~~~~~~~~~~~~~
+
+The harness ``dv/formal/fv_top.sv`` instantiates ``hk_rsp`` at the proof size
+together with the property module ``dv/formal/fv_top_check.sv``. The module
+has inputs only: port signals of the block, its internal reset and the ring
+space decision of the result writer. ``dv/formal/fv_top_bind.sv`` binds the
+same module into ``hk_rsp`` in the ``top_proof`` test, where Verilator checks
+the same ``HK_PROVE`` lines. Its ghost logic counts accepted pushes (a
+``REQ_PUSH`` write that completes without PSLVERR), rows (the R beat with
+RLAST of a row's last burst) and records (the W beat with WLAST), each on 16
+bits like the tag, and measures the age of every row whose record has not
+left.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``RecordInPushOrder``
+     - the first beat of the n-th record since reset carries tag n (modulo
+       2^16), the tag of the n-th accepted push
+   * - ``RecordOfPushedRequest``
+     - a record leaves only while an accepted push has no record yet
+   * - ``RecordOfFetchedRow``
+     - a record leaves only for a row that has arrived
+   * - ``RowOfPushedRequest``
+     - a row arrives only for an accepted push
+   * - ``RowsInFlight``
+     - at most three rows are between their last beat and their record
+   * - ``RecordWithinBound``
+     - the WLAST of a row's record comes at most ``HK_LATENCY_BOUND`` (582)
+       cycles after the row's last R beat
+   * - ``RecordForEveryPush``
+     - while a push has no record, a record leaves within ``PROGRESS_BOUND``
+       (778) cycles of the previous record, or of the push if the block was
+       empty
+
+The first four say that records are the accepted pushes, each once, in push
+order. The last two say that each of them gets its record. ``PROGRESS_BOUND``
+is 4 cycles from push to pop, 64 for the read address and 64 for each of the
+two beats, and then ``HK_LATENCY_BOUND``.
+
+The two time bounds hold under conditions, which are checked and not
+assumed. Once a condition fails they are not checked again until the next
+reset, because a late record keeps its credit and delays the requests behind
+it. The order and count properties hold without them. Since reset:
+
+* AWREADY is high whenever AWVALID is, and WREADY whenever WVALID is;
+* the ring is not full while the writer is idle;
+* a write response comes within 64 cycles of BREADY;
+* ARREADY comes within 64 cycles of ARVALID, and while a burst is
+  outstanding an R beat comes at least every 64 cycles.
+
+The first two are the specification's, the memory limits are those of its
+64-cycle memory.
+
+The harness assumes only the protocols and the reset:
+
+* reset in the first cycle, with the AXI subordinate reset with the block;
+* APB4, setup before access, signals stable until PREADY and PENABLE low
+  after a completed transfer. Addresses, data, strobes and timing are free,
+  so the host may push, be refused, write the ring registers, access tables
+  and change the corrector settings at any time;
+* AXI4 reads, R beats only for an accepted burst, on ID 0, with RLAST on the
+  last beat of each burst, and RVALID, RLAST and RRESP held until accepted;
+* AXI4 writes, a response only for a burst whose address and last beat were
+  accepted, on ID 0, held until accepted;
+* ready signals, gaps, data and responses (errors too) are otherwise free, as
+  are the ADC inputs and the stream sink.
+
+The proof script cuts the arithmetic that feeds no control. Every phase has a
+fixed length whatever the data, so no cut value reaches a state machine,
+counter, valid, owner, destination or tag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cut
+     - What becomes free
+   * - ``hk_cfma_real``
+     - lane result values and status bits (valid, owner and destination are
+       the lane's own pipeline)
+   * - ``hk_cov_fadd``, ``hk_cov_fmul``, ``hk_fp_round``
+     - the binary32 sums, products and roundings of averaging, loading and
+       peak powers
+   * - ``res_o`` of ``hk_sfu_recip``
+     - reciprocal and root values (the valid and requester tag stay real)
+   * - ``x_o``, ``nonfinite_o`` of ``hk_snap_cal``
+     - calibrated elements
+   * - peak list and ``den_nan_o`` of ``hk_spec_peaks``
+     - peaks (a free peak valid only drops reciprocal issues from their
+       fixed slots, the scan counter stays real)
+   * - ``hk_sfu_solver``
+     - the corrector solver, whose rsqrt requests are then free in every
+       cycle
+   * - ``hk_iqc``
+     - the corrector, which meets the request path only in the register
+       block and the solver
+
+The solver issues only in cycles that neither ``hk_chol`` nor ``hk_spec``
+uses, so free solver requests cover a solver that asks in every cycle and
+cannot move a request-path result.
+
+The properties alone are not inductive. The harness adds 44 strengthening
+assertions, proved with them. Counts of the hand-overs between units (pops,
+covariance starts, Cholesky starts, last denominators, records ready) tie
+the request that each unit holds to its tag. The phase counter of the unit
+that holds a request gives its time since the covariance start, and the age
+of the request is at most ``HK_FETCH_LEAD`` more. Before the start the fetch
+gate keeps age plus lane countdown within ``HK_FETCH_LEAD``. Under the
+conditions a record leaves three cycles after it is ready, and the writer
+and the credits are free long before the next record. These assertions name
+internal registers and must follow when those are renamed. We first ran abc
+pdr on the properties alone, which had not finished after 15 minutes, and a
+bounded check, which reached about 85 cycles in ten minutes against about
+750 needed for two requests, so neither is kept.
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -662,6 +804,19 @@ repository holds none of these changes.
    * - ``writer_timing``
      - WVALID is not raised when a record starts
      - fails at step 5
+   * - ``top_order``
+     - a fetch starts without a queued request
+     - fails at step 6
+   * - ``top_order``
+     - the fetch gate admits ``HK_FETCH_LEAD + 40``
+     - induction fails
+   * - ``top_order``
+     - the writer reads its record FIFO at the write pointer
+     - induction fails
+
+In simulation, ``RecordWithinBound`` tightened to 400 cycles on a copy of
+the property module fails in ``top_proof``, whose directed script reaches
+494 cycles.
 
 Not proved
 ~~~~~~~~~~
@@ -671,6 +826,9 @@ Not proved
 * The lane proof covers timing and tags, not the value of a result. Whether
   a result depends only on its own operation was tried as a bounded
   comparison of two lanes and did not finish in ten minutes.
-* The tag path through ``hk_rsp`` as one model, as said above.
+* The whole-top proof runs at the proof size only, with the corrector and
+  the arithmetic cut as listed under Whole-top proof. Its time bounds hold
+  under the conditions listed there, and a reset in mid-operation is not
+  covered.
 * The harness properties are run by SymbiYosys only. They are not run in
   Verilator, and only the units' ``HK_PROVE`` lines run in both.

@@ -359,6 +359,7 @@ module fv_top
 
   // Register block, as the request queue proof states it
   localparam logic [HK_APB_ADDR_W-1:2] WORD_TAB_DATA = 10'(12'h038 >> 2);
+  localparam logic [HK_APB_ADDR_W-1:2] WORD_REQ_PUSH = 10'(12'h018 >> 2);
 
   logic transfer;
   logic table_transfer;
@@ -366,7 +367,7 @@ module fv_top
 
   assign transfer = u_dut.u_ctl.u_regs.xfer_q;
   assign table_transfer = transfer && paddr_i[HK_APB_ADDR_W-1:2] == WORD_TAB_DATA;
-  assign in_push = psel_i && pwrite_i && paddr_i[HK_APB_ADDR_W-1:2] == 10'(12'h018 >> 2);
+  assign in_push = psel_i && pwrite_i && paddr_i[HK_APB_ADDR_W-1:2] == WORD_REQ_PUSH;
 
   TransferState :
   assert property (@(posedge clk_i) !live || transfer == ((setup_q || waiting_q) && !first_live));

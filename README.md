@@ -128,11 +128,13 @@ Each line is a check that is not met or not built, with its reason.
   clocks). Timed alone with the same port budgets, `hk_cfma` misses by
   123 ps on paths from its operand ports, which in the full design come
   from registers and pass.
-- The proofs of `make formal` cover units one at a time. The tag path through
-  the whole top is proved at every unit boundary, not as one model, and the
-  latency bound is composed from the unit phase proofs by the argument in
-  `doc/verification.rst`. The properties of the proof harnesses run in
-  SymbiYosys only, not also as concurrent assertions in Verilator.
+- The proofs of `make formal` run at the proof size only. The whole-top
+  proof `top_order` covers order, one record per push and the latency bound
+  at the ports of `hk_rsp` with the corrector and the arithmetic cut. Its
+  time bounds need a write response within 64 cycles, a condition that the
+  specification's Latency bound section does not state. The properties of the
+  unit proof harnesses run in SymbiYosys only, not also as concurrent
+  assertions in Verilator (those of `top_order` also run in `top_proof`).
 - `make lint elab test` took 13.5 minutes on 8 cores while other builds ran,
   above the ten-minute aim. The full CI command took 21.9 minutes.
 - A nonfinite D cannot arise from 16-bit samples once the gain check has
