@@ -534,7 +534,7 @@ The times are wall-clock seconds of one ``make formal`` run with all nine
 proofs in parallel on eight cores, 1 minute 40 seconds in all. ``top_order`` was added later and timed in a run of
 ``scripts/run_formal.sh`` with ``FORMAL_JOBS=2`` (two proofs at a time, on
 eight cores shared with other builds), in which all ten proofs passed in
-about 6 minutes and the others took between 3 and 211 seconds.
+about 4 minutes and the others took between 3 and 211 seconds.
 
 Accumulation order
 ~~~~~~~~~~~~~~~~~~
