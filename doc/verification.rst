@@ -830,5 +830,6 @@ Not proved
   the arithmetic cut as listed under Whole-top proof. Its time bounds hold
   under the conditions listed there, and a reset in mid-operation is not
   covered.
-* The harness properties are run by SymbiYosys only. They are not run in
-  Verilator, and only the units' ``HK_PROVE`` lines run in both.
+* The unit harness properties are run by SymbiYosys only. They are not run
+  in Verilator, and only the units' ``HK_PROVE`` lines and the whole-top
+  properties of ``fv_top_check`` run in both.
