@@ -437,7 +437,8 @@ loaded with it when a covariance starts.
 Latency bound
 ~~~~~~~~~~~~~
 
-With the ring not full and the write channel ready, the cycles from the R
+With the ring not full, the write channel ready and the write response of
+the previous record back within 64 cycles of its WLAST, the cycles from the R
 beat with RLAST of a request's last burst to the W beat with WLAST of its
 record are at most
 
@@ -445,8 +446,11 @@ record are at most
 HK_FB_CYCLES + HK_CHOL_CYCLES + HK_SUB_CYCLES + HK_SPEC_CYCLES +
 HK_WRITE_CYCLES``
 
-The same formula holds at proof size with the proof-size constants. The
-requirement is 4,600 cycles at production size, and a request period of
+The write response matters because the writer has one record in flight and
+a result credit returns only with its record's response. A later response
+holds the next record and, through the credits, the covariance start of a
+later request. The same formula holds at proof size with the proof-size
+constants. The requirement is 4,600 cycles at production size, and a request period of
 4,800 cycles with a full queue, a 64-cycle memory and four reads
 outstanding.
 
