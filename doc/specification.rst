@@ -446,10 +446,9 @@ record are at most
 HK_FB_CYCLES + HK_CHOL_CYCLES + HK_SUB_CYCLES + HK_SPEC_CYCLES +
 HK_WRITE_CYCLES``
 
-The write response matters because the writer has one record in flight and
-a result credit returns only with its record's response. A later response
-holds the next record and, through the credits, the covariance start of a
-later request. The same formula holds at proof size with the proof-size
+The write response matters because the writer has one record in flight, so
+a late response holds the next record's address. That record's credit then
+returns late, which can hold the covariance start of a later request. The same formula holds at proof size with the proof-size
 constants. The requirement is 4,600 cycles at production size, and a request period of
 4,800 cycles with a full queue, a 64-cycle memory and four reads
 outstanding.
