@@ -453,7 +453,7 @@ must follow when the registers are renamed.
        unit's ``FixedLatency`` is included.
      - abc pdr
      - unbounded
-     - 14 s
+     - 13 s
    * - ``iqc_swap``
      - ``hk_iqc``
      - A port-level model of one channel, chosen freely and held: the
@@ -464,19 +464,19 @@ must follow when the registers are renamed.
        ``HK_PROVE`` line on the swap is included.
      - smtbmc yices
      - unbounded, k-induction depth 3
-     - 87 s
+     - 76 s
    * - ``cov_order``
      - ``hk_cov``
      - Accumulation order of one freely chosen element (below).
      - smtbmc yices
      - unbounded, k-induction depth 10
-     - 42 s
+     - 43 s
    * - ``ctl_queue``
      - ``hk_ctl``
      - Request order over APB (below).
      - smtbmc yices
      - unbounded, k-induction depth 6
-     - 204 s
+     - 127 s
    * - ``cov_timing``
      - ``hk_cov``
      - ``chol_start_o`` comes exactly ``HK_COV_CYCLES + HK_FB_CYCLES`` after
@@ -487,7 +487,7 @@ must follow when the registers are renamed.
        row.
      - abc pdr
      - unbounded
-     - 206 s
+     - 161 s
    * - ``chol_timing``
      - ``hk_chol``
      - ``lanes_release_o`` comes exactly ``HK_CHOL_CYCLES + HK_SUB_ISSUE``
@@ -500,7 +500,7 @@ must follow when the registers are renamed.
        ``lane_start_i`` (``cov_timing``).
      - smtbmc yices
      - unbounded, k-induction depth 4
-     - 10 s
+     - 9 s
    * - ``snap_timing``
      - ``hk_snap``
      - A pop happens only with a head, with ``lane_left_i`` at most
@@ -511,7 +511,7 @@ must follow when the registers are renamed.
        otherwise free in time, data and response.
      - abc pdr
      - unbounded
-     - 65 s
+     - 54 s
    * - ``spec_timing``
      - ``hk_spec``
      - ``res_valid_o`` comes exactly ``HK_SPEC_CYCLES`` after
@@ -520,7 +520,7 @@ must follow when the registers are renamed.
        them, at least one lane occupancy apart.
      - abc pdr
      - unbounded
-     - 60 s
+     - 52 s
    * - ``writer_timing``
      - result writer of ``hk_ctl``
      - With AWREADY and WREADY high and the ring read index kept up with the
@@ -529,7 +529,7 @@ must follow when the registers are renamed.
        half of the record. Records leave in the order they came.
      - smtbmc yices
      - unbounded, k-induction depth 8
-     - 31 s
+     - 29 s
    * - ``top_order``
      - ``hk_rsp``
      - Every accepted push gives exactly one record, records leave in push
@@ -538,13 +538,13 @@ must follow when the registers are renamed.
        at least every ``PROGRESS_BOUND`` cycles (below).
      - smtbmc yices
      - unbounded, k-induction depth 8
-     - TOP_TIME s
+     - 87 s
 
-The times are wall-clock seconds of one ``make formal`` run with all nine
-proofs in parallel on eight cores, 3 minutes 27 seconds in all. The machine
-was shared with other jobs at a load average of about 18, under which the
-same run before the properties moved into property modules took 4 minutes
-42 seconds.
+The times are wall-clock seconds of one ``make formal`` run with all ten
+proofs in parallel on eight cores, 2 minutes 42 seconds in all. The machine
+was shared with other jobs at a load average of about 16. The nine unit
+proofs as they were before their properties moved into property modules took
+4 minutes 42 seconds in one run at a load average of about 18.
 
 Accumulation order
 ~~~~~~~~~~~~~~~~~~
