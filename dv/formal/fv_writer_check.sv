@@ -56,7 +56,6 @@ module fv_writer_check
   assign wlast_fire = wvalid_i && wready_i && wlast_i;
   assign b_fire     = bvalid_i && bready_i;
 
-
   `FV_ENV(CreditBeforeRecord, !credit_take_i || credit_ok_i)
   `FV_ENV(RecordAfterCredit, !res_valid_i || records_q < taken_q)
   `FV_ENV(ResponseAfterWrite, !bvalid_i || unanswered_q != '0)
