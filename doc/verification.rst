@@ -960,6 +960,10 @@ was applied to a copy of the RTL and the named test was run on the copy with
      - ``spec``
      - ``RecordTiming``
 
+The queue change was also run in ``top_proof``, where the bound
+``fv_ctl_check`` fails with ``HeadDescriptorKept``, ``HeadTagInOrder`` and
+``QueueHeadWord``, so the binds of the top-level testbenches fire as well.
+
 The two rules that the unit testbenches leave out were switched on in a copy
 of the testbench as well. ``spec`` then breaks ``DenChainOrder``,
 ``DenContextStable`` and ``DenSpacing``, and ``snap`` breaks
