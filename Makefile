@@ -4,9 +4,13 @@ BUILD     ?= build
 RTL_F     := rtl/hk_rsp.f
 TOP       := hk_rsp
 PYTHON    ?= python3
+# Cores for builds and runs, and Verilator build threads per test
+CORES     ?= $(shell nproc)
+THREADS   ?= 2
 export TMPDIR := /tmp
+export CORES THREADS
 
-.PHONY: all lint elab test vectors model synth mutants regs clean
+.PHONY: all lint elab test coverage vectors model synth mutants regs clean
 
 all: lint elab test
 
@@ -25,12 +29,27 @@ elab:
 	yosys -q -l $(BUILD)/elab/proof.log -p "read_slang -DSYNTHESIS -DHK_PROOF_SIZE -f $(RTL_F) --top $(TOP); script scripts/elab_checks.ys"
 
 # TESTS
-vectors:
+# The vector files are made again only when a generator changes.
+VECTOR_STAMP   := $(BUILD)/vectors/done.stamp
+VECTOR_SOURCES := scripts/gen_vectors.sh \
+  $(shell find dv/model dv/tb -name '*.py' -not -path '*/__pycache__/*')
+
+vectors: $(VECTOR_STAMP)
+
+$(VECTOR_STAMP): $(VECTOR_SOURCES)
+	rm -rf $(BUILD)/vectors
 	mkdir -p $(BUILD)/vectors
 	bash scripts/gen_vectors.sh $(BUILD)/vectors
+	touch $@
 
+# Every test is built with coverage counters, so the run of make test also
+# gives the data that make coverage merges.
 test: vectors
 	BUILD=$(BUILD) bash scripts/run_tests.sh
+
+# COVERAGE
+coverage: vectors
+	$(PYTHON) scripts/coverage.py --build $(BUILD)
 
 # MODEL PRECISION STUDY
 model:
@@ -41,14 +60,15 @@ synth:
 	bash syn/run_synth.sh $(BUILD)/synth
 
 # MUTANTS
-mutants:
-	$(PYTHON) scripts/mutants.py run --work $(BUILD)/mutants
+mutants: vectors
+	COVERAGE=0 $(PYTHON) scripts/mutants.py run --work $(BUILD)/mutants \
+	  --jobs $$(( $(CORES) / $(THREADS) > 0 ? $(CORES) / $(THREADS) : 1 ))
 	$(PYTHON) scripts/mutants.py prove --work $(BUILD)/mutants
 
 # FORMAL PROOFS
 .PHONY: formal
 formal:
-	bash scripts/run_formal.sh $(BUILD)/formal
+	FORMAL_JOBS=$(CORES) bash scripts/run_formal.sh $(BUILD)/formal
 
 regs:
 	$(PYTHON) scripts/gen_regs.py
