@@ -71,8 +71,11 @@ eqy, and Python 3 with NumPy and `softfloatpy`. The test command, which CI
 runs, is
 
 ```
-make lint elab test formal mutants
+make lint elab test coverage formal mutants
 ```
+
+`CORES` (all cores by default) and `THREADS` (2) set how many tests run at
+once, `CORES / THREADS`, and how many threads build each one.
 
 - `make lint` runs Verilator `-Wall` and slang on the production and
   proof-size builds, and checks the register header against the interface
@@ -80,8 +83,15 @@ make lint elab test formal mutants
 - `make elab` reads the design into Yosys and fails on a latch, a
   combinational loop, or an undriven or multiply driven net.
 - `make test` generates the vector files from the model and runs every test
-  of `dv/tb/tests.list` from random initial state with assertions on. It ends
-  with the line `N passed, N failed`.
+  of `dv/tb/tests.list` from random initial state with assertions on, longest
+  first, each built with coverage counters. It ends with the line
+  `N passed, N failed`.
+- `make coverage` merges the coverage data of the passing tests (running any
+  test whose data is missing or out of date), prints line and branch
+  coverage per unit and over `rtl/` and every cover point with its hit
+  count. It fails below 90 % of lines or of branches, and on a cover point
+  without hits unless a known issue below begins with `Cover point` and names
+  it. Exclusions and their reasons are in `dv/coverage/exclusions.tsv`.
 - `make formal` runs the SymbiYosys proofs of `dv/formal/` at proof size.
 - `make mutants` runs the mutant table of `dv/mutants/` against the tests and
   the equivalence proof of the survivor listed there.
