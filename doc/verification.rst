@@ -237,6 +237,261 @@ use the model's files.
        missing chirp marker, window size changes, sequence errors,
        backpressure and resets
 
+Coverage
+--------
+
+``make test`` builds every testbench with Verilator's ``--coverage-line``
+and ``--coverage-user`` and leaves one ``coverage.dat`` per test in its
+build folder, so the same build and the same run on the same fixed seeds
+serve both targets. ``make coverage`` runs ``scripts/coverage.py``, which
+merges the files of the tests that passed with ``verilator_coverage
+--write``, writes annotated sources to ``build/coverage/annotated`` and the
+missed points to ``build/coverage/missed.txt``, and prints lines and
+branches per unit and for the whole of ``rtl/``. A test whose data is
+missing or older than a source, testbench or vector file is run again
+first. The data of a failing test is left out, and a failing test that
+``dv/tb/tests.list`` does not mark ``known`` fails the target. Only points in
+``rtl/`` count. The target is 90 % of lines and 90 %
+of branches over ``rtl/``, and the target fails when either is below.
+
+What is counted
+~~~~~~~~~~~~~~~
+
+Verilator 5.052 with ``--coverage-line`` puts a counter on every statement
+block of procedural code (``always``, ``initial``, functions and tasks), on
+every arm of an ``if`` and of a ``case``, and on both arms of every ``?:``
+in procedural code and continuous assignments. Some arms are reported with
+the type ``line`` and some with ``branch``, so the script does not use
+Verilator's own two totals but counts as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Counted
+     - Hit when
+   * - line
+     - each source line of ``rtl/`` that a counter's line range names, once
+     - every counter whose range names the line counted at least once
+   * - branch
+     - each arm of an ``if``, including the implied ``else`` of an ``if``
+       without one, each item of a ``case`` including ``default``, and each
+       arm of a ``?:``
+     - its counter counted at least once
+
+Counts of every instance and every test are added, so a point is hit when
+any instance in any test reached it. A ``case`` without ``default`` has no
+counter for the values it leaves out. Declarations and continuous
+assignments without ``?:`` carry no counter. Code that no build elaborates
+(a ``generate`` branch for other parameters, or the ``HK_SYNTH_MACROS``
+branch of the RAM wrappers) has no counters and is not seen at all.
+Expression, toggle and state machine coverage are not measured.
+
+Verilator 5.052 miscounts functions that use ``return``. An ``if`` arm whose
+body ends in ``return`` gets a counter that stays at zero however often the
+arm runs, and other statements and arms of such a function often get no counter at all.
+A small function called twenty times shows it. Those arms are listed as
+``uncounted`` exclusions, and the rest of such a function is not measured.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is one line of ``dv/coverage/exclusions.tsv`` with six
+tab-separated fields: the file, an anchor text that must occur on exactly
+one line of it, the end of the range (a line count, or a text that ends it
+at the next line holding it), the arms it takes (``all`` or Verilator's arm
+names such as ``if``, ``else`` or ``case``), the kind and the reason. A
+counter is left out when all the lines it names lie in the range and its arm
+is one of those taken. The RTL carries no coverage pragma.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Code
+     - Counters
+   * - ``checker``
+     - ghost state under ``ifndef SYNTHESIS`` that only assertions and cover
+       points read
+     - may be hit
+   * - ``elaboration``
+     - constant functions that compute parameter tables
+     - must read zero
+   * - ``unreachable``
+     - arms that the design's own rules never reach, such as the
+       ``default`` of a case that lists every state
+     - must read zero
+   * - ``uncounted``
+     - arms that Verilator cannot count (below)
+     - must read zero
+
+A counter of the last three kinds that was hit makes the target fail,
+because its reason would then be wrong. The target also fails when an
+anchor is not found exactly once, when an exclusion takes no counter and
+when the exclusions take every counter of a file.
+
+The ``default`` of a next-state case in combinational logic counts as hit,
+because the state register holds a random value before the first reset. The
+nonfinite-D guard of the corrector solver is not excluded. A nonfinite D
+cannot arise from 16-bit samples, but the ``sfu`` unit test forces the
+solver's D and root registers to reach both reject arms.
+
+Cover points
+~~~~~~~~~~~~
+
+The units state their cover points with ``HK_COVER``, which becomes a
+``cover property`` in simulation. Verilator counts them with
+``--coverage-user``, as it does the bins of a ``covergroup``. ``make
+coverage`` prints every cover point found in the data with its hit count,
+and fails when a point of the table below is not in the data, when a point
+in the data is not in the table or has no label, and when a point has no
+hits. A point without hits passes only when the known issues of
+``README.md`` have a line that begins ``Cover point`` and names it in
+backquotes, followed by the reason. A point so named that is hit fails too,
+so that the list stays true.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Unit
+     - Feature or corner
+   * - ``CfmaSubnormalOperand``
+     - ``hk_cfma``
+     - a lane multiplicand is a binary16 subnormal
+   * - ``CfmaCancelZero``
+     - ``hk_cfma``
+     - a lane sum cancels exactly and gives +0
+   * - ``CovStartOnRelease``
+     - ``hk_cov``
+     - a covariance starts in the cycle the lanes are released by the
+       previous request
+   * - ``CovScaleInvalid``
+     - ``hk_cov``
+     - the largest loaded diagonal is not finite and positive
+       (``scale_invalid``)
+   * - ``CovLaneNan``
+     - ``hk_cov``
+     - a covariance lane operation returns NaN (row with NaN or infinity)
+   * - ``CholPivotClamp``
+     - ``hk_chol``
+     - a pivot below ``2^-28``, nonpositive or NaN is clamped to the loading
+       floor (``pivot_clamp``)
+   * - ``SpecDenNan``
+     - ``hk_spec``
+     - a Capon denominator is NaN (``den_nan``)
+   * - ``SpecFourPeaks``
+     - ``hk_spec``
+     - a spectrum has four or more peaks, so all peak slots are used
+   * - ``SnapReadError``
+     - ``hk_snap``
+     - a row beat answers with a response other than OKAY (``read_error``)
+   * - ``SnapRowNan``
+     - ``hk_snap``
+     - a calibrated row element has a NaN part (``row_nonfinite``)
+   * - ``SnapRowInf``
+     - ``hk_snap``
+     - a calibrated row element has an infinite part (``row_nonfinite``)
+   * - ``SnapCalSubnormalToNormal``
+     - ``hk_snap``
+     - a calibration sum below the binary16 normal range rounds up to a
+       normal value
+   * - ``CtlQueueFullPush``
+     - ``hk_ctl``
+     - a push is written while the request queue is full
+   * - ``CtlPushRejected``
+     - ``hk_ctl``
+     - a push is refused with PSLVERR
+   * - ``WriterRingFull``
+     - ``hk_ctl``
+     - a record waits because the host result ring is full
+   * - ``WriterWriteError``
+     - ``hk_ctl``
+     - a record write answers with a response other than OKAY
+   * - ``IqcSequenceError``
+     - ``hk_iqc``
+     - a sample arrives on a channel other than the expected one
+   * - ``IqcDiscard``
+     - ``hk_iqc``
+     - a sample reaches the output stage while the previous beat is held
+       and is discarded
+   * - ``IqcRejectZeroVariance``
+     - ``hk_iqc``
+     - the solver rejects a channel with ``REJ_ZERO_VAR``
+   * - ``IqcRejectGain``
+     - ``hk_iqc``
+     - the solver rejects a channel with ``REJ_GAIN``
+   * - ``IqcRejectDeterminant``
+     - ``hk_iqc``
+     - the solver rejects a channel with ``REJ_DET``
+   * - ``IqcRejectPhase``
+     - ``hk_iqc``
+     - the solver rejects a channel with ``REJ_PHASE``
+   * - ``IqcSwap``
+     - ``hk_iqc``
+     - a pending set moves to the active registers at a chirp marker
+   * - ``IqcPendingNoChirp``
+     - ``hk_iqc``
+     - a set stays pending across channel 0 samples without a chirp marker
+   * - ``IqcOverrun``
+     - ``hk_iqc``
+     - a set is solved while another is pending (sticky overrun)
+   * - ``ResetMidRequest``
+     - top-level testbench
+     - the block is reset while a request is queued or in flight
+
+Results
+~~~~~~~
+
+The figures below are from one ``make test`` and ``make coverage`` run of
+all 24 tests on fixed seeds. Before the exclusions the totals were 94.8 % of
+lines and 96.5 % of branches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``hk_ctl``
+     - 285 of 285
+     - 140 of 140
+   * - ``hk_snap``
+     - 325 of 325
+     - 97 of 97
+   * - ``hk_cov``
+     - 381 of 381
+     - 167 of 167
+   * - ``hk_cfma``
+     - 177 of 177
+     - 56 of 56
+   * - ``hk_chol``
+     - 377 of 377
+     - 154 of 154
+   * - ``hk_spec``
+     - 185 of 185
+     - 82 of 82
+   * - ``hk_sfu``
+     - 438 of 441
+     - 220 of 221
+   * - ``hk_iqc``
+     - 200 of 200
+     - 70 of 70
+   * - shared files (``hk_pkg``, RAM wrappers, ``hk_fp_round``,
+       ``hk_rst_sync``)
+     - 99 of 101
+     - 34 of 34
+   * - ``rtl/`` (``hk_rsp`` has no counter)
+     - 2,467 of 2,472 (99.8 %)
+     - 1,020 of 1,021 (99.9 %)
+
+Two points were missed. The solver never met a D that is negative after
+the roundings of ``vI``, ``vQ`` and ``c`` (Solver, step 6), and the package
+function ``hk_f32_is_finite`` has no caller. Nine cover points of the table
+were in the data, each hit. The other seventeen were not yet in the design
+or the top-level testbench, and five cover points of ``hk_iqc`` had labels
+outside the table, so the cover point part of the target failed.
+
 Mutants
 -------
 

@@ -14,6 +14,8 @@ PLAN = ROOT / "doc/verification.rst"
 README = ROOT / "README.md"
 UNITS = ["hk_ctl", "hk_snap", "hk_cov", "hk_cfma", "hk_chol", "hk_spec", "hk_sfu", "hk_iqc"]
 BRANCH_KINDS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
+# checker code may be hit, a counter of the other kinds must read zero
+KINDS = ("checker", "unreachable", "elaboration", "uncounted")
 TARGET = 90.0
 
 
@@ -74,27 +76,38 @@ def load_exclusions(files):
     rules, errors = [], []
     rows = [line.split("\t") for line in EXCLUSIONS.read_text().splitlines()[1:] if line.strip()]
     for number, row in enumerate(rows, 2):
-        if len(row) != 5 or not row[4].strip():
-            errors.append(f"exclusions line {number}: needs file, anchor, lines, kind and reason")
+        if len(row) != 6 or not row[5].strip():
+            errors.append(f"exclusions line {number}: needs file, anchor, end, arms, kind and reason")
             continue
-        file, anchor, count, kind, reason = row
+        file, anchor, end, arms, kind, reason = row
         source = ROOT / file
         text = source.read_text().splitlines() if source.exists() else []
         hits = [index + 1 for index, code in enumerate(text) if anchor in code]
-        if len(hits) != 1 or kind not in ("checker", "unreachable") or not count.isdigit():
+        if len(hits) != 1 or kind not in KINDS:
             errors.append(f"exclusions line {number}: anchor found {len(hits)} times "
                           f"in {file}, kind {kind}")
             continue
         first = hits[0]
-        rules.append(dict(file=file, lines=set(range(first, first + int(count))), kind=kind,
-                          reason=reason, where=f"{file}:{first}", points=0, hits=0))
+        # the range is a line count or runs to the next line holding the end text
+        if end.isdigit():
+            last = first + int(end) - 1
+        else:
+            ends = [index + 1 for index, code in enumerate(text) if index >= first and end in code]
+            last = ends[0] if ends else 0
+        if last < first or last > len(text):
+            errors.append(f"exclusions line {number}: end {end} not found in {file}")
+            continue
+        rules.append(dict(file=file, lines=set(range(first, last + 1)), kind=kind,
+                          arms=None if arms == "all" else set(arms.split(",")),
+                          reason=reason, where=f"{file}:{first}-{last}", points=0, hits=0))
     return rules, errors
 
 
 def excluded(rules, file, point):
     lines = span(point) or {int(point["l"])}
     for rule in rules:
-        if rule["file"] == file and lines <= rule["lines"]:
+        if rule["file"] == file and lines <= rule["lines"] and \
+                (rule["arms"] is None or point["o"] in rule["arms"]):
             return rule
     return None
 
@@ -215,16 +228,12 @@ def main():
             branches[file][0] += 1
             branches[file][1] += point["count"] > 0
     for rule in rules:
-        for file in list(lines):
-            if file == rule["file"]:
-                lines[file][0] -= rule["lines"]
-                lines[file][1] -= rule["lines"]
         if rule["points"] == 0:
             failures.append(f"exclusion at {rule['where']} matches no coverage point")
-        if rule["kind"] == "unreachable" and rule["hits"]:
-            failures.append(f"exclusion at {rule['where']} is marked unreachable but was hit "
+        if rule["kind"] != "checker" and rule["hits"]:
+            failures.append(f"exclusion at {rule['where']} is marked {rule['kind']} but was hit "
                             f"{rule['hits']} times")
-        if rule["file"] in lines and not lines[rule["file"]][0]:
+        if rule["file"] not in lines:
             failures.append(f"exclusion at {rule['where']} takes the whole file")
 
     def unit(file):

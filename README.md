@@ -110,6 +110,7 @@ once, `CORES / THREADS`, and how many threads build each one.
 | image rejection after correction, 2^16-sample windows | 45 dB | 53.6 to 63.7 dB on 16 channels, 1.528 and 30 degrees and a sweep to 35 degrees | `make test` (`iqc_top`) |
 | lane results against SoftFloat `mulAdd` where one product is zero | all match | 1,000,000 of 1,000,000 | `make test` (`cfma`) |
 | reciprocal and rsqrt correctly rounded | all | 25.3 million results, three full significand sweeps | `make test` (`sfu`) |
+| line and branch coverage over `rtl/` | 90 % each | 99.8 % of lines, 99.9 % of branches | `make coverage` |
 | setup slack at 2,500 ps, slow corner, after synthesis and pre-placement fanout buffering | 0 ps or more | 409 ps worst (solver in `hk_sfu`), 628,357 cells at production size | `make synth` |
 
 The precision study uses a loading factor of 0.01. With less loading the
@@ -121,8 +122,12 @@ error of 0.40 dB at 0.001, and 490 of 500 and 0.80 dB at 0.0001
 
 Each line is a check that is not met or not built, with its reason.
 
-- `make coverage` is not built, so the 90 % line and branch coverage target
-  and the test plan's cover points are not measured.
+- Seventeen cover points of the test plan in `doc/verification.rst` are not
+  yet in the design or the top-level testbench, and five cover points of
+  `hk_iqc` carry labels outside the plan, so `make coverage` fails on them.
+- Verilator does not count an `if` arm that ends in `return`, and leaves
+  other arms of such functions without counters, so the binary16 and
+  binary32 conversion functions of `hk_pkg` are measured only in part.
 - `make pnr` is not built. No layout, hold check at the fast corner, or
   gate-level test of the synthesized netlist from unknown state in Icarus has
   been run. The full design is 628,357 cells, well past the 40,000
