@@ -31,15 +31,15 @@ if [ -z "$list" ]; then
 fi
 
 # LONGEST FIRST
-# The last recorded build and run seconds order the tests. Without them the
-# top-level tests go first, because each builds the whole design.
+# The last recorded build and run seconds order the tests. A test without
+# them keeps its place in tests.list, which lists the long tests first.
 order=""
+position=0
 while read -r name mark; do
-  weight=0
+  position=$((position + 1))
+  weight=$((100000 - position))
   if [ -f "$build/tb_${name}/times" ]; then
     weight=$(awk '{print $2 + $4}' "$build/tb_${name}/times")
-  elif grep -q -s 'rtl/hk_rsp.f' "dv/tb/tb_${name}.f"; then
-    weight=100000
   fi
   order+="${weight} ${name}"$'\n'
   rm -f "$build/results/${name}.log" "$build/results/${name}.rc"
