@@ -29,23 +29,29 @@ def tests(build):
     return names
 
 
-def newest_input(build):
-    stamp = 0.0
-    for folder in ("rtl", "dv/tb", str(Path(build) / "vectors")):
-        for base, folders, files in os.walk(ROOT / folder):
-            folders[:] = [name for name in folders if name != "__pycache__"]
-            for name in files:
-                stamp = max(stamp, os.path.getmtime(os.path.join(base, name)))
-    return max(stamp, os.path.getmtime(ROOT / "scripts/run_test.sh"))
+def sources(list_file):
+    """Files a Verilator file list names, through -f and +incdir+."""
+    files, words = [], list_file.read_text().split()
+    for index, word in enumerate(words):
+        if word.startswith("+incdir+"):
+            files += [path for path in (ROOT / word[len("+incdir+"):]).iterdir() if path.is_file()]
+        elif word == "-f":
+            files += sources(ROOT / words[index + 1])
+        elif not word.startswith(("+", "-")) and words[index - 1] != "-f":
+            files.append(ROOT / word)
+    return files
 
 
 def stale(build, names):
-    limit = newest_input(build)
+    """Tests whose data is missing or older than their sources, options or vectors."""
+    common = [ROOT / "scripts/run_test.sh", ROOT / build / "vectors/done.stamp"]
     out = []
     for name in names:
         data = ROOT / build / f"tb_{name}/coverage.dat"
         result = ROOT / build / f"results/{name}.rc"
-        if not data.exists() or not result.exists() or data.stat().st_mtime < limit:
+        inputs = common + sources(ROOT / f"dv/tb/tb_{name}.f") + [ROOT / f"dv/tb/tb_{name}.args"]
+        newest = max(path.stat().st_mtime for path in inputs if path.exists())
+        if not data.exists() or not result.exists() or data.stat().st_mtime < newest:
             out.append(name)
     return out
 
