@@ -248,8 +248,8 @@ merges the files of the tests that passed with ``verilator_coverage
 --write``, writes annotated sources to ``build/coverage/annotated`` and the
 missed points to ``build/coverage/missed.txt``, and prints lines and
 branches per unit and for the whole of ``rtl/``. A test whose data is
-missing or older than a source, testbench or vector file is run again
-first. The data of a failing test is left out, and a failing test that
+missing, or older than a file of its file list, its options, the vector
+files or ``scripts/run_test.sh``, is run again first. The data of a failing test is left out, and a failing test that
 ``dv/tb/tests.list`` does not mark ``known`` fails the target. Only points in
 ``rtl/`` count. The target is 90 % of lines and 90 %
 of branches over ``rtl/``, and the target fails when either is below.

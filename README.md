@@ -150,8 +150,12 @@ Each line is a check that is not met or not built, with its reason.
   specification's Latency bound section does not state. The properties of the
   unit proof harnesses run in SymbiYosys only, not also as concurrent
   assertions in Verilator (those of `top_order` also run in `top_proof`).
-- `make lint elab test` took 13.5 minutes on 8 cores while other builds ran,
-  above the ten-minute aim. The full CI command took 21.9 minutes.
+- `make lint elab test` is above the ten-minute aim. With coverage counters
+  and `CORES=6` it took about 39 minutes while other builds and a layout
+  loaded the machine (load average 15 to 30 on 8 cores): 29 s for lint and
+  elaboration, 3.2 minutes for the vectors and 35.5 minutes for the tests.
+  The longest test, `iqc_top_w18`, took 23.5 minutes of that alone (6.5 to
+  build, 17 to run). The full CI command was not timed with coverage.
 - A nonfinite D cannot arise from 16-bit samples once the gain check has
   passed, so the solver's nonfinite-D path is tested by forcing its internal
   register in the `sfu` unit test.
