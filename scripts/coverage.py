@@ -77,7 +77,7 @@ def span(point):
     return lines
 
 
-def load_exclusions(files):
+def load_exclusions():
     """Resolve each exclusion's anchor to one line range of its file."""
     rules, errors = [], []
     rows = [line.split("\t") for line in EXCLUSIONS.read_text().splitlines()[1:] if line.strip()]
@@ -215,7 +215,7 @@ def main():
             code[key].update({k: v for k, v in point.items() if k != "count"})
             code[key]["count"] += point["count"]
 
-    rules, errors = load_exclusions({key[0] for key in code})
+    rules, errors = load_exclusions()
     failures += errors
     lines = defaultdict(lambda: [set(), set()])  # file: spanned lines, lines with a miss
     branches = defaultdict(lambda: [0, 0])
