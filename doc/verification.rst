@@ -708,7 +708,7 @@ must follow when the registers are renamed.
        unit's ``FixedLatency`` is included.
      - abc pdr
      - unbounded
-     - 13 s
+     - 6 s
    * - ``iqc_swap``
      - ``hk_iqc``
      - A port-level model of one channel, chosen freely and held: the
@@ -719,19 +719,19 @@ must follow when the registers are renamed.
        ``HK_PROVE`` line on the swap is included.
      - smtbmc yices
      - unbounded, k-induction depth 3
-     - 76 s
+     - 28 s
    * - ``cov_order``
      - ``hk_cov``
      - Accumulation order of one freely chosen element (below).
      - smtbmc yices
      - unbounded, k-induction depth 10
-     - 43 s
+     - 14 s
    * - ``ctl_queue``
      - ``hk_ctl``
      - Request order over APB (below).
      - smtbmc yices
      - unbounded, k-induction depth 6
-     - 127 s
+     - 54 s
    * - ``cov_timing``
      - ``hk_cov``
      - ``chol_start_o`` comes exactly ``HK_COV_CYCLES + HK_FB_CYCLES`` after
@@ -742,7 +742,7 @@ must follow when the registers are renamed.
        row.
      - abc pdr
      - unbounded
-     - 161 s
+     - 98 s
    * - ``chol_timing``
      - ``hk_chol``
      - ``lanes_release_o`` comes exactly ``HK_CHOL_CYCLES + HK_SUB_ISSUE``
@@ -755,7 +755,7 @@ must follow when the registers are renamed.
        ``lane_start_i`` (``cov_timing``).
      - smtbmc yices
      - unbounded, k-induction depth 4
-     - 9 s
+     - 5 s
    * - ``snap_timing``
      - ``hk_snap``
      - A pop happens only with a head, with ``lane_left_i`` at most
@@ -766,7 +766,7 @@ must follow when the registers are renamed.
        otherwise free in time, data and response.
      - abc pdr
      - unbounded
-     - 54 s
+     - 18 s
    * - ``spec_timing``
      - ``hk_spec``
      - ``res_valid_o`` comes exactly ``HK_SPEC_CYCLES`` after
@@ -775,7 +775,7 @@ must follow when the registers are renamed.
        them, at least one lane occupancy apart.
      - abc pdr
      - unbounded
-     - 52 s
+     - 21 s
    * - ``writer_timing``
      - result writer of ``hk_ctl``
      - With AWREADY and WREADY high and the ring read index kept up with the
@@ -784,7 +784,7 @@ must follow when the registers are renamed.
        half of the record. Records leave in the order they came.
      - smtbmc yices
      - unbounded, k-induction depth 8
-     - 29 s
+     - 10 s
    * - ``top_order``
      - ``hk_rsp``
      - Every accepted push gives exactly one record, records leave in push
@@ -793,13 +793,11 @@ must follow when the registers are renamed.
        at least every ``PROGRESS_BOUND`` cycles (below).
      - smtbmc yices
      - unbounded, k-induction depth 8
-     - 87 s
+     - 29 s
 
 The times are wall-clock seconds of one ``make formal`` run with all ten
-proofs in parallel on eight cores, 2 minutes 42 seconds in all. The machine
-was shared with other jobs at a load average of about 16. The nine unit
-proofs as they were before their properties moved into property modules took
-4 minutes 42 seconds in one run at a load average of about 18.
+proofs in parallel on eight cores shared with other jobs (load average about
+9), 1 minute 38 seconds in all.
 
 Accumulation order
 ~~~~~~~~~~~~~~~~~~
