@@ -12,6 +12,11 @@ verification document, section "Vector files".
   estimation window at W = 18 with tones near full scale, a WLOG write while
   that window is being solved, the swap at the next chirp marker and
   corrected output, checked against the model.
+* ``host_arith.txt`` with its ``_records.txt``, ``_rows.hex``, ``_cal.hex``
+  and ``_steer.hex`` (proof size only): the requests of
+  ``dv/tests/cases/top_arith.txt`` in the host script format, each alone
+  with its own calibration table. The generator checks on the model's
+  intermediate values that every request meets the corners its case names.
 """
 
 import argparse
@@ -24,8 +29,12 @@ import numpy as np
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
-from hakea import capon_ref, gen_iqc, iqc, precision, scenario  # noqa: E402
+from hakea import capon_ref, fp, gen_iqc, gen_request, host, iqc, lane, precision  # noqa: E402
+from hakea import request, scenario  # noqa: E402
 from hakea.params import PRODUCTION, PROOF  # noqa: E402
+
+ARITH_CASES = os.path.join(ROOT, "dv", "tests", "cases", "top_arith.txt")
+F16_MIN_NORMAL_UNITS = 1 << 34  # 2^-14 in the 2^-48 unit of a binary16 product
 
 
 def write_lines(out, name, lines):
@@ -100,6 +109,157 @@ def w18_stream(seed=18):
     return writer
 
 
+def read_cases(path):
+    """Requests of a case file as dicts with label, lam, row, cal and expect."""
+    cases = []
+    current = None
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            words = text.split("#", 1)[0].split()
+            if not words:
+                continue
+            key = words[0]
+            if key == "request":
+                current = {"label": " ".join(words[1:]), "expect": {}}
+            elif current is None:
+                raise ValueError("%s line %d: %s outside a request" % (path, number, key))
+            elif key == "lambda":
+                current["lam"] = int(words[1], 16)
+            elif key in ("row", "cal"):
+                current[key] = [int(w, 16) for w in words[1:]]
+            elif key == "expect":
+                current["expect"][words[1]] = int(words[2])
+            elif key == "end":
+                cases.append(current)
+                current = None
+            else:
+                raise ValueError("%s line %d: unknown key %s" % (path, number, key))
+    return cases
+
+
+def _exact_two_products(a, b, c, d, s2):
+    """Exact a*b + s2*c*d in units of 2^-48 and whether a product is nonzero, or None."""
+    values = [fp.F16_INT[v] for v in (a, b, c, d)]
+    if None in values:
+        return None
+    first = values[0] * values[1]
+    second = s2 * values[2] * values[3]
+    return first + second, first != 0 or second != 0
+
+
+def calibration_corners(row, cal):
+    """Counts of calibrated parts whose exact value is subnormal and rounds to normal,
+    and of parts that cancel exactly (both must be +0 by the specification)."""
+    to_normal = 0
+    cancel = 0
+    for word, coef in zip(row, cal):
+        ur, ui = lane.unpack_cf16(word)
+        gr, gi = lane.unpack_cf16(coef)
+        x = request.calibrate((ur, ui), (gr, gi))
+        for part, operands in enumerate(((ur, gr, ui, gi, -1), (ur, gi, ui, gr, 1))):
+            exact = _exact_two_products(*operands)
+            if exact is None:
+                continue
+            total, nonzero = exact
+            if total != 0 and abs(total) < F16_MIN_NORMAL_UNITS and x[part] & 0x7C00:
+                to_normal += 1
+            if total == 0 and nonzero:
+                if x[part] != 0:
+                    raise RuntimeError("calibration cancels to %04x, not +0" % x[part])
+                cancel += 1
+    return to_normal, cancel
+
+
+def chain_cancellations(x, params):
+    """Covariance chain steps whose exact sum is zero with a nonzero term, and those
+    among them whose addend is nonzero, where the chain passes through zero."""
+    count = 0
+    through_zero = 0
+    size = params.sub_len
+    for m in range(size):
+        for n in range(m, size):
+            acc = (0, 0)
+            for s in range(params.snapshots):
+                (xr, xi), (yr, yi) = x[s + m], x[s + n]
+                result, _ = lane.lane_op(lane.LOP_MACC, x[s + m], x[s + n], acc)
+                parts = ((xr, yr, xi, yi, 1), (xi, yr, xr, yi, -1))
+                for part, operands in enumerate(parts):
+                    exact = _exact_two_products(*operands)
+                    if exact is None or not fp.f32_is_finite(acc[part]):
+                        continue
+                    total = (exact[0] << 101) + fp.f32_int(acc[part])
+                    if total == 0 and (exact[1] or fp.f32_int(acc[part]) != 0):
+                        if result[part] != 0:
+                            raise RuntimeError("lane sum cancels to %08x, not +0" % result[part])
+                        count += 1
+                        through_zero += fp.f32_int(acc[part]) != 0
+                acc = result
+    return count, through_zero
+
+
+def mirror_cancellations(trace, params):
+    """Averaged off-diagonal parts whose two raw elements are exact opposites."""
+    count = 0
+    size = params.sub_len
+    raw = trace["R"]
+    for m in range(size):
+        for n in range(m + 1, size):
+            pm, pn = size - 1 - n, size - 1 - m
+            if (pm, pn) <= (m, n):
+                continue
+            for part in range(2):
+                p, q = raw[m][n][part], raw[pm][pn][part]
+                if not (fp.f32_is_finite(p) and fp.f32_is_finite(q)) or fp.f32_int(p) == 0:
+                    continue
+                if fp.f32_int(p) + fp.f32_int(q) == 0:
+                    if trace["An"][m][n][part] != 0:
+                        raise RuntimeError("mirror pair cancels to %08x, not +0" %
+                                           trace["An"][m][n][part])
+                    count += 1
+    return count
+
+
+def arith_script(params, cases):
+    """Each case request alone, with its calibration table, into an eight-record ring."""
+    steer = scenario.steering_words(params)
+    model = host.HostModel(params=params, steer_tables=[steer])
+    model.rows = [case["row"] for case in cases]
+    model.cal_tables = [case["cal"] for case in cases]
+    model.comment("arithmetic corners of dv/tests/cases/top_arith.txt")
+    model.load_table(1, 0)
+    model.write(gen_request.REG_RING_BASE, gen_request.RING_BASE)
+    model.write(gen_request.REG_RING_LOG, 3)
+    model.write(gen_request.REG_CTRL, 1)
+    for k, case in enumerate(cases):
+        if len(case["row"]) != params.row_len or len(case["cal"]) != params.row_len:
+            raise ValueError("case %r needs %d row and calibration words" % (case["label"],
+                                                                           params.row_len))
+        inp = request.RequestInput(row=case["row"], cal=case["cal"], steer=steer,
+                                   lam=case["lam"], cell=0x700 + k, tag=model.tag)
+        result = request.run_request(inp, params, keep_trace=True)
+        found = {}
+        found["cal_subnormal_to_normal"], found["cal_cancel"] = calibration_corners(
+            case["row"], case["cal"])
+        found["lane_cancel"], found["chain_through_zero"] = chain_cancellations(
+            result.trace["x"], params)
+        found["mirror_cancel"] = mirror_cancellations(result.trace, params)
+        for name, least in case["expect"].items():
+            if found.get(name, 0) < least:
+                raise RuntimeError("case %r meets %s %d times, at least %d expected" % (
+                    case["label"], name, found.get(name, 0), least))
+        print("top_arith case %d (%s): flags %02x, %s" % (
+            k, case["label"], result.flags,
+            ", ".join("%s %d" % item for item in sorted(found.items()))))
+        model.load_table(0, k)
+        model.push_row(k, gen_request.ROW_BASE + gen_request.ROW_STRIDE * k, 0x700 + k,
+                       case["lam"], comment=case["label"])
+        model.drain()
+        model.read(gen_request.REG_IRQ_STATUS)
+        model.write(gen_request.REG_IRQ_STATUS, 0xF)
+    model.read(gen_request.REG_RING_WR)
+    return model
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
@@ -110,6 +270,14 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     params = PROOF if args.proof_size else PRODUCTION
     write_lines(args.out, "host_accept_reference.txt", accept_reference(params, args.trials))
+    if args.proof_size:
+        model = arith_script(params, read_cases(ARITH_CASES))
+        write_lines(args.out, "host_arith.txt", model.ops)
+        write_lines(args.out, "host_arith_records.txt", gen_request.records_lines(model))
+        write_lines(args.out, "host_arith_rows.hex", gen_request.table_lines(model.rows))
+        write_lines(args.out, "host_arith_cal.hex", gen_request.table_lines(model.cal_tables))
+        write_lines(args.out, "host_arith_steer.hex",
+                    gen_request.table_lines(model.steer_tables))
     if not args.proof_size:
         writer = w18_stream()
         write_lines(args.out, "iqc_w18_in.txt", writer.lines)

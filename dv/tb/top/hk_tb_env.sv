@@ -311,6 +311,37 @@ module hk_tb_env;
   end
 
   // ---------------------------------------------------------------------------
+  // REQUESTS IN FLIGHT AT A RESET
+  // ---------------------------------------------------------------------------
+  // Accepted pushes less write responses, from the ports alone. The count is
+  // cleared on a clock edge with rst_n low rather than at the falling edge,
+  // so that the edge after rst_n falls still samples the count from before.
+  logic [15:0] requests_open;
+  logic        push_accepted;
+  logic        record_answered;
+  int unsigned reset_mid_request_hits = 0;
+
+  assign push_accepted = psel && penable && pready && pwrite && !pslverr &&
+      paddr[HK_APB_ADDR_W-1:2] == REG_REQ_PUSH[HK_APB_ADDR_W-1:2];
+  assign record_answered = bvalid && bready;
+
+  always @(posedge clk) begin
+    if (!rst_n || !powered) requests_open <= '0;
+    else requests_open <= requests_open + 16'(push_accepted) - 16'(record_answered);
+  end
+
+  logic rst_n_before;  // rst_n at the previous edge
+
+  always @(posedge clk) rst_n_before <= rst_n;
+
+  TopResetMidRequest :
+  cover property (@(posedge clk) powered && rst_n_before && !rst_n && requests_open != 0);
+
+  always @(posedge clk) begin
+    if (powered && rst_n_before && !rst_n && requests_open != 0) reset_mid_request_hits++;
+  end
+
+  // ---------------------------------------------------------------------------
   // BOOKKEEPING
   // ---------------------------------------------------------------------------
   int unsigned     checks = 0;
@@ -369,6 +400,8 @@ module hk_tb_env;
         u_apb.transfers, u_apb.hung, u_apb.failures, wait_checks);
     $display("CHECK reset ports: %0d cycles in reset checked, %0d failures", reset_cycles_checked,
              reset_port_failures);
+    $display("NOTE resets with a request between its push and its record: %0d",
+             reset_mid_request_hits);
     if (u_axi_check.failures != 0) begin
       errors++;
       failure_reasons.push_back($sformatf("%0d AXI protocol violations", u_axi_check.failures));

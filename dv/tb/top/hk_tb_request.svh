@@ -602,11 +602,16 @@ endtask
 // Push catalog entry k again at a free row address. Its expected record is
 // the model's with the tag field of this push.
 task automatic push_catalog(input int unsigned k, input logic [31:0] row_addr);
+  if (catalog[k].row >= 0) place_row(row_addr, catalog[k].row, catalog[k].error_beat);
+  reg_write(REG_REQ_ADDR, row_addr);
+  push_catalog_staged(k, row_addr);
+endtask
+
+// The same with row_addr already staged in REQ_ADDR and the row in place.
+task automatic push_catalog_staged(input int unsigned k, input logic [31:0] row_addr);
   logic error;
   int unsigned waits;
   expected_t wanted;
-  if (catalog[k].row >= 0) place_row(row_addr, catalog[k].row, catalog[k].error_beat);
-  reg_write(REG_REQ_ADDR, row_addr);
   u_apb.write(REG_REQ_PUSH, {catalog[k].lambda, catalog[k].cell_idx}, error, waits);
   check(!error, $sformatf("push of %s (tag %0d) accepted", catalog[k].name, tag_next));
   if (error) return;
