@@ -234,6 +234,33 @@ use the model's files.
      - corrected stream bit for bit, image rejection, W = 18, reject reasons,
        missing chirp marker, window size changes, sequence errors,
        backpressure and resets
+   * - ``top_arith``
+     - at proof size, the requests of ``dv/tests/cases/top_arith.txt``:
+       calibrated parts whose exact value lies below 2^-14 and rounds to a
+       normal number, and exact cancellation to +0 in calibration, in
+       covariance chains and in mirror pairs, bit for bit with and without
+       backpressure
+   * - ``top_reset``
+     - at proof size, a reset at five points of a request (right after the
+       push, during the row reads, during the lane work, with a record held
+       by WREADY, between WLAST and the write response), an APB write and an
+       ADC sample in the first cycle out of reset, then a request from the
+       address written there, bit for bit
+
+The top-level environment counts resets that fall while a request is
+between its push and its record, seen at the ports as an accepted
+``REQ_PUSH`` write not yet answered on the B channel. The count is the
+cover point ``TopResetMidRequest``, and ``top_reset`` checks that every one
+of its resets hits it.
+
+The generator of ``host_arith`` checks on the model's intermediate values
+that each request of ``top_arith.txt`` meets the corners its ``expect``
+lines name, so a change of the model or of a case that loses a corner stops
+``make vectors``. It also checks that the record changes when any
+calibrated part that rounds up to a normal number is taken one step lower,
+so the test sees each of those roundings. The sign of an exact zero does not reach the record, because every
+later sum that takes it has a nonzero term, so only the model's own check
+shows that the cancellations give +0.
 
 Mutants
 -------
@@ -268,7 +295,9 @@ Host scripts
 ~~~~~~~~~~~~
 
 ``host_accept.txt`` pushes the 500 precision trials in order into a
-512-record ring. ``host_directed.txt`` covers reset values, unmapped and
+512-record ring. ``host_arith.txt`` (proof size only) pushes the requests of
+``dv/tests/cases/top_arith.txt`` one at a time, each with its own
+calibration table. ``host_directed.txt`` covers reset values, unmapped and
 read-only accesses, table index checks, refused pushes, table and ring
 accesses while busy, the corner rows, a full ring, a write error, a full
 queue and a push that straddles a reset. A script starts right after reset

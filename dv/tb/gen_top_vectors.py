@@ -148,11 +148,12 @@ def _exact_two_products(a, b, c, d, s2):
 
 
 def calibration_corners(row, cal):
-    """Counts of calibrated parts whose exact value is subnormal and rounds to normal,
-    and of parts that cancel exactly (both must be +0 by the specification)."""
-    to_normal = 0
+    """Calibrated parts whose exact value is subnormal and rounds to normal, as
+    (element, part) pairs, and the count of parts that cancel exactly, which must
+    give +0 by the specification."""
+    to_normal = []
     cancel = 0
-    for word, coef in zip(row, cal):
+    for index, (word, coef) in enumerate(zip(row, cal)):
         ur, ui = lane.unpack_cf16(word)
         gr, gi = lane.unpack_cf16(coef)
         x = request.calibrate((ur, ui), (gr, gi))
@@ -162,7 +163,7 @@ def calibration_corners(row, cal):
                 continue
             total, nonzero = exact
             if total != 0 and abs(total) < F16_MIN_NORMAL_UNITS and x[part] & 0x7C00:
-                to_normal += 1
+                to_normal.append((index, part))
             if total == 0 and nonzero:
                 if x[part] != 0:
                     raise RuntimeError("calibration cancels to %04x, not +0" % x[part])
@@ -238,8 +239,20 @@ def arith_script(params, cases):
                                    lam=case["lam"], cell=0x700 + k, tag=model.tag)
         result = request.run_request(inp, params, keep_trace=True)
         found = {}
-        found["cal_subnormal_to_normal"], found["cal_cancel"] = calibration_corners(
-            case["row"], case["cal"])
+        to_normal, found["cal_cancel"] = calibration_corners(case["row"], case["cal"])
+        found["cal_subnormal_to_normal"] = len(to_normal)
+        # the record must tell each such result from the subnormal just below it
+        for index, part in to_normal:
+            element = list(result.trace["x"][index])
+            element[part] -= 1
+            altered = [lane.pack_cf16(value) for value in result.trace["x"]]
+            altered[index] = lane.pack_cf16(tuple(element))
+            other = request.run_request(request.RequestInput(
+                row=altered, cal=request.identity_cal(params), steer=steer, lam=case["lam"],
+                cell=inp.cell, tag=inp.tag), params)
+            if other.record == result.record:
+                raise RuntimeError("case %r: element %d part %d rounded down leaves the "
+                                   "record unchanged" % (case["label"], index, part))
         found["lane_cancel"], found["chain_through_zero"] = chain_cancellations(
             result.trace["x"], params)
         found["mirror_cancel"] = mirror_cancellations(result.trace, params)
