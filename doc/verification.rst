@@ -246,6 +246,18 @@ use the model's files.
        by WREADY, between WLAST and the write response), an APB write and an
        ADC sample in the first cycle out of reset, then a request from the
        address written there, bit for bit
+   * - ``top_irq_race``
+     - at proof size, a write of one to ``DONE`` and ``WRITE_ERR`` timed so
+       that a record's write response falls before, in and after its setup
+       cycle; the bits must stay set exactly when the response is not before
+       that cycle
+   * - ``iqc_top_reject``
+     - at proof size, three windows of 2^14 frames with every reject reason,
+       x_Q exactly twice and exactly half of x_I (passing the gain check
+       with a zero determinant), a set with every channel rejected that
+       swaps in with an empty mask, and sets that change only the even and
+       then only the odd channels, every beat and checkpoint against the
+       model
 
 The top-level environment counts resets that fall while a request is
 between its push and its record, seen at the ports as an accepted
@@ -425,7 +437,8 @@ restarts a window after a sequence error, changes ``WLOG`` mid-window,
 discards a window by clearing the estimation enable, misses chirp markers
 while a set is pending (overrun), stalls the sink, and ends with a reset in
 mid-window. ``--iqc-acceptance`` adds ``iqc_accept_*`` files in the same
-format for the 2^16-sample image-rejection case.
+format for the 2^16-sample image-rejection case. ``dv/tb/gen_top_vectors.py`` writes
+``iqc_w18_*`` and ``iqc_reject_*`` in the same format.
 
 Formal proofs
 -------------

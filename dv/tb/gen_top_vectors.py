@@ -12,6 +12,12 @@ verification document, section "Vector files".
   estimation window at W = 18 with tones near full scale, a WLOG write while
   that window is being solved, the swap at the next chirp marker and
   corrected output, checked against the model.
+* ``iqc_reject_in.txt``, ``iqc_reject_out.txt``, ``iqc_reject_regs.txt``: three
+  windows of 2^14 frames back to back, the first with every channel rejected
+  (every reason, and x_Q exactly twice and exactly half of x_I, which pass the
+  gain check and give a zero determinant), the second accepting the even
+  channels and the third the odd ones, each set swapped in at a chirp marker
+  while the next window runs. The generator checks every channel's reason.
 * ``host_arith.txt`` with its ``_records.txt``, ``_rows.hex``, ``_cal.hex``
   and ``_steer.hex`` (proof size only): the requests of
   ``dv/tests/cases/top_arith.txt`` in the host script format, each alone
@@ -29,8 +35,8 @@ import numpy as np
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
-from hakea import capon_ref, fp, gen_iqc, gen_request, host, iqc, lane, precision  # noqa: E402
-from hakea import request, scenario  # noqa: E402
+from hakea import capon_ref, fp, gen_iqc, gen_request, host, iqc, iqsignal, lane  # noqa: E402
+from hakea import precision, request, scenario  # noqa: E402
 from hakea.params import PRODUCTION, PROOF  # noqa: E402
 
 ARITH_CASES = os.path.join(ROOT, "dv", "tests", "cases", "top_arith.txt")
@@ -104,6 +110,107 @@ def w18_stream(seed=18):
             writer.sample(chan, int(x_i[chan, frame]), int(x_q[chan, frame]), chirp)
     if not swapped:
         raise RuntimeError("no chirp marker fitted after the solve guard")
+    writer.idle(16, ready=1)
+    writer.check()
+    return writer
+
+
+def _proportional(rng, frames, numerator, denominator, offset=0):
+    """x_I from a multi-tone and x_Q = x_I * numerator / denominator + offset, exactly."""
+    s = iqsignal.clean_signal(rng, frames, amplitude=1500.0, noise_rms=200.0)
+    base = np.round(s.real).astype(np.int64)
+    x_i = base * denominator
+    return x_i, base * numerator + offset
+
+
+# Per window, per channel: ("tones", gain, delta), ("const_i", value), ("const_q", value),
+# ("zero",) or ("ratio", numerator, denominator, offset), with the reason the solver must give.
+REJECT_PLANS = [
+    # every channel rejected, so the set swaps in with an empty mask
+    [(("const_i", 1234), iqc.REJ_ZERO_VAR), (("const_q", -77), iqc.REJ_ZERO_VAR),
+     (("zero",), iqc.REJ_ZERO_VAR), (("const_q", 0), iqc.REJ_ZERO_VAR),
+     (("tones", 2.6, 10.0), iqc.REJ_GAIN), (("tones", 0.35, -10.0), iqc.REJ_GAIN),
+     (("ratio", 3, 1, 0), iqc.REJ_GAIN), (("ratio", 1, 3, 0), iqc.REJ_GAIN),
+     (("ratio", 2, 1, 0), iqc.REJ_DET), (("ratio", -1, 2, 0), iqc.REJ_DET),
+     (("ratio", 1, 1, 0), iqc.REJ_DET), (("ratio", -1, 1, 300), iqc.REJ_DET),
+     (("tones", 1.0, 45.0), iqc.REJ_PHASE), (("tones", 1.2, -50.0), iqc.REJ_PHASE),
+     (("tones", 0.9, 44.0), iqc.REJ_PHASE), (("tones", 1.0, -60.0), iqc.REJ_PHASE)],
+    # even channels accepted, odd channels rejected
+    [(("tones", 1.528, 30.0), iqc.REJ_NONE), (("ratio", 2, 1, 0), iqc.REJ_DET),
+     (("tones", 0.6, -20.0), iqc.REJ_NONE), (("const_i", -5), iqc.REJ_ZERO_VAR),
+     (("tones", 1.9, 15.0), iqc.REJ_NONE), (("tones", 2.5, 0.0), iqc.REJ_GAIN),
+     (("tones", 0.8, 35.0), iqc.REJ_NONE), (("tones", 1.0, -48.0), iqc.REJ_PHASE),
+     (("tones", 1.1, -35.0), iqc.REJ_NONE), (("ratio", -1, 2, -40), iqc.REJ_DET),
+     (("tones", 0.7, 5.0), iqc.REJ_NONE), (("ratio", -4, 1, 0), iqc.REJ_GAIN),
+     (("tones", 1.3, -5.0), iqc.REJ_NONE), (("zero",), iqc.REJ_ZERO_VAR),
+     (("tones", 1.0, 25.0), iqc.REJ_NONE), (("tones", 1.0, 55.0), iqc.REJ_PHASE)],
+    # odd channels accepted, even channels rejected
+    [(("ratio", 1, 2, 7), iqc.REJ_DET), (("tones", 1.4, -25.0), iqc.REJ_NONE),
+     (("const_q", 9), iqc.REJ_ZERO_VAR), (("tones", 0.55, 12.0), iqc.REJ_NONE),
+     (("tones", 3.0, 0.0), iqc.REJ_GAIN), (("tones", 1.7, -30.0), iqc.REJ_NONE),
+     (("tones", 1.0, 70.0), iqc.REJ_PHASE), (("tones", 0.9, 33.0), iqc.REJ_NONE),
+     (("ratio", -1, 1, 0), iqc.REJ_DET), (("tones", 1.2, 20.0), iqc.REJ_NONE),
+     (("tones", 0.3, 0.0), iqc.REJ_GAIN), (("tones", 1.05, -15.0), iqc.REJ_NONE),
+     (("tones", 1.0, -43.0), iqc.REJ_PHASE), (("tones", 0.75, 28.0), iqc.REJ_NONE),
+     (("const_i", 0), iqc.REJ_ZERO_VAR), (("tones", 1.25, -33.0), iqc.REJ_NONE)],
+]
+
+
+def _plan_samples(rng, plan, frames):
+    x_i = np.zeros((iqc.CHANNELS, frames), dtype=np.int64)
+    x_q = np.zeros_like(x_i)
+    for chan, (signal, _) in enumerate(plan):
+        kind = signal[0]
+        if kind == "tones":
+            s = iqsignal.clean_signal(rng, frames)
+            a, b = iqsignal.impair(s, signal[1], signal[2], *rng.uniform(-200, 200, size=2))
+        elif kind == "ratio":
+            a, b = _proportional(rng, frames, signal[1], signal[2], signal[3])
+        elif kind == "zero":
+            a, b = np.zeros(frames, dtype=np.int64), np.zeros(frames, dtype=np.int64)
+        else:
+            s = iqsignal.clean_signal(rng, frames)
+            a, b = iqsignal.impair(s, 1.0, 0.0)
+            if kind == "const_i":
+                a = np.full(frames, signal[1], dtype=np.int64)
+            else:
+                b = np.full(frames, signal[1], dtype=np.int64)
+        x_i[chan] = a
+        x_q[chan] = b
+    return x_i, x_q
+
+
+def reject_stream(seed=31, wlog=iqc.WLOG_MIN):
+    """Three windows back to back with every reject reason and the gain limits, each
+    swapped in at a chirp marker while the next window runs, then corrected output."""
+    frames = 1 << wlog
+    rng = np.random.default_rng(seed)
+    writer = gen_iqc.StreamWriter(rng)
+    writer.idle(4, ready=1)
+    writer.config(iqc.ctrl_word(True, True, wlog))
+    writer.check()
+    windows = [_plan_samples(rng, plan, frames) for plan in REJECT_PLANS]
+    tail_i, tail_q = _plan_samples(rng, REJECT_PLANS[1], 2 * iqc.SOLVE_GUARD // iqc.CHANNELS)
+    for index in range(len(windows) + 1):
+        x_i, x_q = windows[index] if index < len(windows) else (tail_i, tail_q)
+        swapped = index == 0
+        for frame in range(x_i.shape[1]):
+            for chan in range(iqc.CHANNELS):
+                chirp = 0
+                if chan == 0 and not swapped and writer.can_chirp() and frame % 16 == 0:
+                    chirp = 1
+                    swapped = True
+                writer.sample(chan, int(x_i[chan, frame]), int(x_q[chan, frame]), chirp)
+            if chirp:
+                writer.check()
+        if not swapped:
+            raise RuntimeError("no chirp marker fitted in window %d" % index)
+        if index < len(windows):
+            solved = writer.model.solved[index]
+            wanted = [reason for _, reason in REJECT_PLANS[index]]
+            if solved.reasons != wanted:
+                raise RuntimeError("window %d solved with reasons %s, planned %s" % (
+                    index, solved.reasons, wanted))
     writer.idle(16, ready=1)
     writer.check()
     return writer
@@ -296,6 +403,12 @@ def main():
         write_lines(args.out, "iqc_w18_in.txt", writer.lines)
         write_lines(args.out, "iqc_w18_out.txt", writer.output_lines())
         write_lines(args.out, "iqc_w18_regs.txt", writer.checks)
+        writer = reject_stream()
+        write_lines(args.out, "iqc_reject_in.txt", writer.lines)
+        write_lines(args.out, "iqc_reject_out.txt", writer.output_lines())
+        write_lines(args.out, "iqc_reject_regs.txt", writer.checks)
+        for entry in writer.model.solved:
+            print("iqc_reject window: mask %04x reasons %s" % (entry.mask, entry.reasons))
         solved = writer.model.solved
         for entry in solved:
             print("solved W=%d: reasons %s" % (entry.wlog, entry.reasons))

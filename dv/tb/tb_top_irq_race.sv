@@ -1,0 +1,92 @@
+module tb_top_irq_race;
+  import hk_pkg::*;
+  import hk_tb_pkg::*;
+
+  hk_tb_env env ();
+
+  localparam logic [31:0] RowBase = 32'h3000_0000;
+  localparam int unsigned Trials = 12;
+  localparam logic [IRQ_BITS-1:0] ClearBits = 10'((1 << IRQ_DONE) | (1 << IRQ_WRITE_ERR));
+
+  int unsigned normal_entry;
+  longint unsigned clear_setup_cycle = 0;
+
+  // setup cycle of the last IRQ_STATUS write, in the cycle count of the
+  // memory's logs
+  always @(posedge env.clk) begin
+    if (env.psel && !env.penable && env.pwrite &&
+        env.paddr[HK_APB_ADDR_W-1:2] == REG_IRQ_STATUS[HK_APB_ADDR_W-1:2]) begin
+      clear_setup_cycle = env.cycle;
+    end
+  end
+
+  // A write of one to DONE and WRITE_ERR decided in cycle s clears them in
+  // cycle s+1, and a write response in cycle c sets them in cycle c+1, so
+  // the bits stay set exactly when c >= s (interface, Registers and Where
+  // requests meet). Each trial starts the clearing write a different number
+  // of cycles after WLAST, so the response falls before, in and after its
+  // setup cycle. Every other trial answers SLVERR.
+  initial begin
+    int unsigned outcomes[int];
+    env.u_mem.read_latency = 64;
+    fork
+      env.record_monitor();
+    join_none
+    env.reset_block(4);
+    env.request_epoch();
+    env.run_script("host_directed", 1'b0);
+    normal_entry = 0;
+    foreach (env.catalog[k]) begin
+      if (env.catalog[k].row >= 0 && env.catalog[k].error_beat == 32'hff &&
+          record_flags(env.catalog[k].bits) == 8'h00) begin
+        normal_entry = k;
+        break;
+      end
+    end
+    env.fresh_block(9);
+    env.select_cal(env.catalog[normal_entry].cal);
+    env.reg_write(REG_IRQ_ENABLE, 32'(ClearBits));
+    for (int unsigned trial = 0; trial < Trials; trial++) begin
+      int unsigned wlasts;
+      int unsigned responses;
+      longint unsigned response_cycle;
+      int delta;
+      logic error;
+      int unsigned waits;
+      logic [IRQ_BITS-1:0] expected;
+      env.reg_write(REG_IRQ_STATUS, 32'h3ff);
+      wlasts = env.u_mem.wlast_log.size();
+      responses = env.u_mem.write_log.size();
+      if (trial % 2 == 1) env.u_mem.write_resp[env.accepted_rows.size()] = RESP_SLVERR;
+      env.push_catalog(normal_entry, RowBase + 32'(trial * 256));
+      while (env.u_mem.wlast_log.size() == wlasts) @(posedge env.clk);
+      env.cycles(trial);
+      env.u_apb.write(REG_IRQ_STATUS, 32'(ClearBits), error, waits);
+      env.check(!error, "IRQ_STATUS write without PSLVERR");
+      env.wait_records(env.accepted_rows.size(), 10_000);
+      response_cycle = env.u_mem.write_log[responses].b_cycle;
+      delta = int'(response_cycle) - int'(clear_setup_cycle);
+      expected = (delta >= 0) ? 10'((1 << IRQ_DONE) | ((trial % 2) << IRQ_WRITE_ERR)) : '0;
+      if (outcomes.exists(delta)) outcomes[delta]++;
+      else outcomes[delta] = 1;
+      env.note($sformatf(
+               "trial %0d: write response in cycle %0d, clearing write decided in cycle %0d",
+               trial,
+               response_cycle,
+               clear_setup_cycle
+               ));
+      env.check_irq(expected, ClearBits, ClearBits, $sformatf(
+                    "response %0d cycles after the clearing write's setup cycle, BRESP %s",
+                    delta,
+                    trial % 2 ? "SLVERR" : "OKAY"
+                    ));
+    end
+    env.check(outcomes.exists(-1) && outcomes.exists(0) && outcomes.exists(1), $sformatf(
+              "responses one cycle before, in and one cycle after the setup cycle: %0d, %0d, %0d trials",
+              outcomes.exists(-1) ? outcomes[-1] : 0,
+              outcomes.exists(0) ? outcomes[0] : 0,
+              outcomes.exists(1) ? outcomes[1] : 0
+              ));
+    env.finish();
+  end
+endmodule

@@ -1,0 +1,108 @@
+module tb_top_ring;
+  import hk_pkg::*;
+  import hk_tb_pkg::*;
+
+  hk_tb_env env ();
+
+  localparam logic [31:0] RowBase = 32'h3000_0000;
+  localparam logic [31:0] RingBase = 32'h9000_0400;
+  localparam int unsigned Waiting = 20_000;  // cycles that must pass with no record written
+
+  int unsigned group[$];
+
+  function automatic logic [31:0] status_word(input int unsigned queued,
+                                              input int unsigned in_flight);
+    return 32'((in_flight << 8) | queued);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // RING FULL THROUGH THE 16-BIT WRAP OF RING_RD
+  // ---------------------------------------------------------------------------
+  // With RING_RD = 0xfffd and a four-record ring, n - RING_RD modulo 2^16 is
+  // 3 for record 0 and 4 for record 1, so record 0 is written and the writer
+  // then waits (interface, Results). Request 1 holds its record and request
+  // 2 the other result credit, request 3 is fetched and waits for a credit
+  // before its lane work, and request 4 stays queued because a fetched row
+  // waits (specification, Queue and fetch and Lane ownership). RING_RD = 0
+  // then releases them all, with ring addresses modulo four.
+  task automatic ring_wrap();
+    int unsigned wlasts;
+    env.fresh_block(2);
+    env.setup_ring(RingBase, 2);
+    env.select_cal(env.catalog[group[0]].cal);
+    env.write_ring_rd(16'hfffd);
+    wlasts = env.u_mem.wlast_log.size();
+    for (int unsigned j = 0; j < 5; j++) begin
+      env.push_catalog(group[j%group.size()], RowBase + 32'(j * 256));
+    end
+    env.wait_records(1, 20_000);
+    env.cycles(Waiting);
+    env.check(env.seen.size() == 1 && env.u_mem.wlast_log.size() == wlasts + 1, $sformatf(
+              "RING_RD 0xfffd, ring of four: %0d record written, %0d WLAST, after %0d cycles (1 expected)",
+              env.seen.size(),
+              env.u_mem.wlast_log.size() - wlasts,
+              Waiting
+              ));
+    env.reg_expect(REG_STATUS, status_word(1, 3), 32'h0000_ffff,
+                   "STATUS: one request queued, three in flight behind the full ring");
+    env.reg_expect(REG_RING_WR, 32'h1, 32'hffff_ffff, "RING_WR with the ring full");
+    env.monitor_consume = 1'b1;
+    env.write_ring_rd(0);
+    env.wait_records(5, 50_000);
+    env.monitor_consume = 1'b0;
+    env.check(env.expect_queue.size() == 0, $sformatf(
+              "ring released: %0d records still expected", env.expect_queue.size()));
+    env.reg_expect(REG_STATUS, 32'h0, 32'h0000_ffff, "STATUS empty after the ring drained");
+    env.check_ring_wr("ring wrap drained");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RING_RD AHEAD OF THE RECORDS BY ONE
+  // ---------------------------------------------------------------------------
+  // RING_RD = 0xffff with a one-record ring makes n - RING_RD = 1 for record
+  // 0 already, so not even the first record may be written.
+  task automatic ring_ahead();
+    int unsigned wlasts;
+    env.fresh_block(0);
+    env.setup_ring(RingBase, 0);
+    env.select_cal(env.catalog[group[0]].cal);
+    env.write_ring_rd(16'hffff);
+    wlasts = env.u_mem.wlast_log.size();
+    env.push_catalog(group[0], RowBase);
+    env.cycles(Waiting);
+    env.check(env.u_mem.wlast_log.size() == wlasts && env.seen.size() == 0, $sformatf(
+              "RING_RD 0xffff, ring of one: %0d records written after %0d cycles (none expected)",
+              env.u_mem.wlast_log.size() - wlasts,
+              Waiting
+              ));
+    env.reg_expect(REG_STATUS, status_word(0, 1), 32'h0000_ffff,
+                   "STATUS: the request in flight, its record held");
+    env.write_ring_rd(0);
+    env.wait_records(1, 20_000);
+    env.check(env.expect_queue.size() == 0, "record written once RING_RD caught up");
+    env.check_ring_wr("ring of one");
+  endtask
+
+  initial begin
+    env.u_mem.read_latency = 64;
+    env.u_mem.max_reads = HK_MAX_READS;
+    fork
+      env.record_monitor();
+    join_none
+    env.reset_block(4);
+    env.request_epoch();
+    env.run_script("host_directed", 1'b0);
+    foreach (env.catalog[k]) begin
+      if (env.catalog[k].row >= 0 && env.catalog[k].error_beat == 32'hff &&
+          record_flags(env.catalog[k].bits) == 8'h00 && (group.size() == 0 ||
+          env.catalog[k].cal == env.catalog[group[0]].cal)) begin
+        group.push_back(k);
+      end
+    end
+    env.check(group.size() >= 5, $sformatf(
+              "%0d unflagged catalog requests share one calibration", group.size()));
+    ring_wrap();
+    ring_ahead();
+    env.finish();
+  end
+endmodule
