@@ -250,7 +250,13 @@ use the model's files.
      - at proof size, a write of one to ``DONE`` and ``WRITE_ERR`` timed so
        that a record's write response falls before, in and after its setup
        cycle; the bits must stay set exactly when the response is not before
-       that cycle
+       that cycle, and ``irq_o`` must rise two cycles after a response and
+       fall two cycles after the setup cycle of a clearing write
+   * - ``top_ring``
+     - at proof size, a full ring reached through the 16-bit wrap of
+       ``RING_RD`` (0xfffd with four records, 0xffff with one), the writer
+       waiting, ``STATUS`` with requests queued and in flight behind it,
+       and the release with ring addresses modulo the ring size
    * - ``iqc_top_reject``
      - at proof size, three windows of 2^14 frames with every reject reason,
        x_Q exactly twice and exactly half of x_I (passing the gain check

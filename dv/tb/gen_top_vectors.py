@@ -195,14 +195,15 @@ def reject_stream(seed=31, wlog=iqc.WLOG_MIN):
         x_i, x_q = windows[index] if index < len(windows) else (tail_i, tail_q)
         swapped = index == 0
         for frame in range(x_i.shape[1]):
+            marked = not swapped and writer.can_chirp() and frame % 16 == 0
+            if marked:
+                writer.check()                    # the set pending, its reasons visible
             for chan in range(iqc.CHANNELS):
-                chirp = 0
-                if chan == 0 and not swapped and writer.can_chirp() and frame % 16 == 0:
-                    chirp = 1
-                    swapped = True
+                chirp = 1 if marked and chan == 0 else 0
                 writer.sample(chan, int(x_i[chan, frame]), int(x_q[chan, frame]), chirp)
-            if chirp:
-                writer.check()
+            if marked:
+                swapped = True
+                writer.check()                    # swapped in, only the mask's channels
         if not swapped:
             raise RuntimeError("no chirp marker fitted in window %d" % index)
         if index < len(windows):

@@ -20,6 +20,17 @@ module tb_top_irq_race;
     end
   end
 
+  // irq_o in every cycle, to time the status bits from the line
+  longint unsigned irq_rise_cycle = 0;
+  longint unsigned irq_fall_cycle = 0;
+  logic            irq_seen = 1'b0;
+
+  always @(posedge env.clk) begin
+    if (env.irq && !irq_seen) irq_rise_cycle = env.cycle;
+    if (!env.irq && irq_seen) irq_fall_cycle = env.cycle;
+    irq_seen = env.irq;
+  end
+
   // A write of one to DONE and WRITE_ERR decided in cycle s clears them in
   // cycle s+1, and a write response in cycle c sets them in cycle c+1, so
   // the bits stay set exactly when c >= s (interface, Registers and Where
@@ -80,6 +91,37 @@ module tb_top_irq_race;
                     delta,
                     trial % 2 ? "SLVERR" : "OKAY"
                     ));
+    end
+    // The line alone times both updates. A write response in cycle c sets
+    // DONE in cycle c+1 and the registered line rises in cycle c+2, and a
+    // clearing write decided in cycle s clears it in cycle s+1 and the line
+    // falls in cycle s+2.
+    begin
+      int unsigned responses;
+      logic error;
+      int unsigned waits;
+      longint unsigned response_cycle;
+      env.reg_write(REG_IRQ_STATUS, 32'h3ff);
+      env.cycles(10);
+      responses = env.u_mem.write_log.size();
+      env.push_catalog(normal_entry, RowBase + 32'(Trials * 256));
+      env.wait_records(env.accepted_rows.size(), 10_000);
+      env.cycles(10);
+      response_cycle = env.u_mem.write_log[responses].b_cycle;
+      env.check(irq_rise_cycle == response_cycle + 2, $sformatf(
+                "write response in cycle %0d, irq_o rises in cycle %0d, expected %0d",
+                response_cycle,
+                irq_rise_cycle,
+                response_cycle + 2
+                ));
+      env.u_apb.write(REG_IRQ_STATUS, 32'(ClearBits), error, waits);
+      env.cycles(10);
+      env.check(irq_fall_cycle == clear_setup_cycle + 2, $sformatf(
+                "clearing write decided in cycle %0d, irq_o falls in cycle %0d, expected %0d",
+                clear_setup_cycle,
+                irq_fall_cycle,
+                clear_setup_cycle + 2
+                ));
     end
     env.check(outcomes.exists(-1) && outcomes.exists(0) && outcomes.exists(1), $sformatf(
               "responses one cycle before, in and one cycle after the setup cycle: %0d, %0d, %0d trials",
