@@ -252,6 +252,12 @@ use the model's files.
        cycle; the bits must stay set exactly when the response is not before
        that cycle, and ``irq_o`` must rise two cycles after a response and
        fall two cycles after the setup cycle of a clearing write
+   * - ``top_apb``
+     - at proof size, writes with partial strobes to every writable
+       register, ``TAB_DATA``, ``IRQ_STATUS`` and ``REQ_PUSH`` (PSLVERR, no
+       effect, no push and no refused push), ``WLOG`` on both sides of its
+       limits, and accesses with ``PPROT`` set and address bits 1:0 nonzero,
+       ending with a request staged that way, bit for bit
    * - ``top_ring``
      - at proof size, a full ring reached through the 16-bit wrap of
        ``RING_RD`` (0xfffd with four records, 0xffff with one), the writer
@@ -265,20 +271,30 @@ use the model's files.
        then only the odd channels, every beat and checkpoint against the
        model
 
-The top-level environment counts resets that fall while a request is
-between its push and its record, seen at the ports as an accepted
-``REQ_PUSH`` write not yet answered on the B channel. The count is the
-cover point ``TopResetMidRequest``, and ``top_reset`` checks that every one
-of its resets hits it.
-
 The generator of ``host_arith`` checks on the model's intermediate values
 that each request of ``top_arith.txt`` meets the corners its ``expect``
 lines name, so a change of the model or of a case that loses a corner stops
 ``make vectors``. It also checks that the record changes when any
 calibrated part that rounds up to a normal number is taken one step lower,
-so the test sees each of those roundings. The sign of an exact zero does not reach the record, because every
-later sum that takes it has a nonzero term, so only the model's own check
-shows that the cancellations give +0.
+so the test sees each of those roundings. The sign of an exact zero does
+not reach the record, because every later sum that takes it has a nonzero
+term, so only the model's own check shows that the cancellations give +0.
+
+Cover points
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Place
+     - Hit when
+   * - ``TopResetMidRequest``
+     - ``hk_tb_env``
+     - ``rst_ni`` falls while a request is between its push and its record,
+       seen at the ports as an accepted ``REQ_PUSH`` write whose record has
+       no write response yet; ``top_reset`` also checks that each of its
+       resets hits it
 
 Mutants
 -------

@@ -38,7 +38,8 @@ module hk_tb_apb_host
   // assignments at the falling edge instead.
   task automatic transfer(input logic write, input logic [HK_APB_ADDR_W-1:0] addr,
                           input logic [31:0] wdata, input logic [3:0] strb,
-                          output logic [31:0] rdata, output logic error, output int unsigned waits);
+                          output logic [31:0] rdata, output logic error, output int unsigned waits,
+                          input logic [2:0] prot = 3'h0);
     while (busy) @(posedge clk_i);
     busy = 1'b1;
     @(negedge clk_i);
@@ -48,7 +49,7 @@ module hk_tb_apb_host
     paddr_o = addr;
     pwdata_o = write ? wdata : 32'h0;
     pstrb_o = write ? strb : 4'h0;
-    pprot_o = 3'h0;
+    pprot_o = prot;
     @(negedge clk_i);
     penable_o = 1'b1;
     waits = 0;
