@@ -237,9 +237,10 @@ use the model's files.
    * - ``top_arith``
      - at proof size, the requests of ``dv/tests/cases/top_arith.txt``:
        calibrated parts whose exact value lies below 2^-14 and rounds to a
-       normal number, and exact cancellation to +0 in calibration, in
-       covariance chains and in mirror pairs, bit for bit with and without
-       backpressure
+       normal number, exact cancellation to +0 in calibration, in
+       covariance chains and in mirror pairs, a NaN and the largest
+       binary16 value in a steering vector (a NaN and an infinite
+       denominator), bit for bit with and without backpressure
    * - ``top_reset``
      - at proof size, a reset at five points of a request (right after the
        push, during the row reads, during the lane work, with a record held
@@ -331,7 +332,7 @@ Host scripts
 ``host_accept.txt`` pushes the 500 precision trials in order into a
 512-record ring. ``host_arith.txt`` (proof size only) pushes the requests of
 ``dv/tests/cases/top_arith.txt`` one at a time, each with its own
-calibration table. ``host_directed.txt`` covers reset values, unmapped and
+calibration and steering tables. ``host_directed.txt`` covers reset values, unmapped and
 read-only accesses, table index checks, refused pushes, table and ring
 accesses while busy, the corner rows, a full ring, a write error, a full
 queue and a push that straddles a reset. A script starts right after reset

@@ -21,7 +21,7 @@ verification document, section "Vector files".
 * ``host_arith.txt`` with its ``_records.txt``, ``_rows.hex``, ``_cal.hex``
   and ``_steer.hex`` (proof size only): the requests of
   ``dv/tests/cases/top_arith.txt`` in the host script format, each alone
-  with its own calibration table. The generator checks on the model's
+  with its own calibration and steering tables. The generator checks on the model's
   intermediate values that every request meets the corners its case names.
 """
 
@@ -235,6 +235,8 @@ def read_cases(path):
                 current["lam"] = int(words[1], 16)
             elif key in ("row", "cal"):
                 current[key] = [int(w, 16) for w in words[1:]]
+            elif key == "steer":
+                current.setdefault("steer", {})[int(words[1])] = int(words[2], 16)
             elif key == "expect":
                 current["expect"][words[1]] = int(words[2])
             elif key == "end":
@@ -328,14 +330,26 @@ def mirror_cancellations(trace, params):
     return count
 
 
+def denominator_classes(trace):
+    """Counts of NaN and of infinite Capon denominators."""
+    nan = sum(1 for d in trace["d"] if fp.f32_class(d) == fp.NAN)
+    inf = sum(1 for d in trace["d"] if fp.f32_class(d) == fp.INF)
+    return nan, inf
+
+
 def arith_script(params, cases):
-    """Each case request alone, with its calibration table, into an eight-record ring."""
-    steer = scenario.steering_words(params)
-    model = host.HostModel(params=params, steer_tables=[steer])
+    """Each case request alone, with its calibration and steering tables, into an
+    eight-record ring."""
+    tables = []
+    for case in cases:
+        steer = list(scenario.steering_words(params))
+        for index, word in case.get("steer", {}).items():
+            steer[index] = word
+        tables.append(steer)
+    model = host.HostModel(params=params, steer_tables=tables)
     model.rows = [case["row"] for case in cases]
     model.cal_tables = [case["cal"] for case in cases]
     model.comment("arithmetic corners of dv/tests/cases/top_arith.txt")
-    model.load_table(1, 0)
     model.write(gen_request.REG_RING_BASE, gen_request.RING_BASE)
     model.write(gen_request.REG_RING_LOG, 3)
     model.write(gen_request.REG_CTRL, 1)
@@ -343,6 +357,7 @@ def arith_script(params, cases):
         if len(case["row"]) != params.row_len or len(case["cal"]) != params.row_len:
             raise ValueError("case %r needs %d row and calibration words" % (case["label"],
                                                                            params.row_len))
+        steer = tables[k]
         inp = request.RequestInput(row=case["row"], cal=case["cal"], steer=steer,
                                    lam=case["lam"], cell=0x700 + k, tag=model.tag)
         result = request.run_request(inp, params, keep_trace=True)
@@ -364,6 +379,7 @@ def arith_script(params, cases):
         found["lane_cancel"], found["chain_through_zero"] = chain_cancellations(
             result.trace["x"], params)
         found["mirror_cancel"] = mirror_cancellations(result.trace, params)
+        found["nan_denominators"], found["inf_denominators"] = denominator_classes(result.trace)
         for name, least in case["expect"].items():
             if found.get(name, 0) < least:
                 raise RuntimeError("case %r meets %s %d times, at least %d expected" % (
@@ -372,6 +388,7 @@ def arith_script(params, cases):
             k, case["label"], result.flags,
             ", ".join("%s %d" % item for item in sorted(found.items()))))
         model.load_table(0, k)
+        model.load_table(1, k)
         model.push_row(k, gen_request.ROW_BASE + gen_request.ROW_STRIDE * k, 0x700 + k,
                        case["lam"], comment=case["label"])
         model.drain()
