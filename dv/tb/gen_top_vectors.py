@@ -17,7 +17,8 @@ verification document, section "Vector files".
   (every reason, and x_Q exactly twice and exactly half of x_I, which pass the
   gain check and give a zero determinant), the second accepting the even
   channels and the third the odd ones, each set swapped in at a chirp marker
-  while the next window runs. The generator checks every channel's reason.
+  while the next window runs, one frame after a marker on channel 9 that
+  must be ignored. The generator checks every channel's reason.
 * ``host_arith.txt`` with its ``_records.txt``, ``_rows.hex``, ``_cal.hex``
   and ``_steer.hex`` (proof size only): the requests of
   ``dv/tests/cases/top_arith.txt`` in the host script format, each alone
@@ -194,13 +195,17 @@ def reject_stream(seed=31, wlog=iqc.WLOG_MIN):
     for index in range(len(windows) + 1):
         x_i, x_q = windows[index] if index < len(windows) else (tail_i, tail_q)
         swapped = index == 0
+        stray = None                              # frame of a marker off channel 0
         for frame in range(x_i.shape[1]):
-            marked = not swapped and writer.can_chirp() and frame % 16 == 0
-            if marked:
+            if stray is None and not swapped and writer.can_chirp() and frame % 16 == 0:
+                stray = frame
                 writer.check()                    # the set pending, its reasons visible
+            marked = stray is not None and frame == stray + 1
             for chan in range(iqc.CHANNELS):
-                chirp = 1 if marked and chan == 0 else 0
+                chirp = 1 if (marked and chan == 0) or (frame == stray and chan == 9) else 0
                 writer.sample(chan, int(x_i[chan, frame]), int(x_q[chan, frame]), chirp)
+            if frame == stray:
+                writer.check()                    # still pending after the stray marker
             if marked:
                 swapped = True
                 writer.check()                    # swapped in, only the mask's channels
