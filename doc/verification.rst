@@ -264,6 +264,11 @@ use the model's files.
        ``RING_RD`` (0xfffd with four records, 0xffff with one), the writer
        waiting, ``STATUS`` with requests queued and in flight behind it,
        and the release with ring addresses modulo the ring size
+   * - ``top_shared``
+     - at proof size, the ``iqc_reject`` stream while every distinct request
+       of the directed script is pushed again and again, so the solver
+       shares the special-function unit with the Cholesky and spectrum
+       units; beats, register checkpoints and records against the model
    * - ``iqc_top_reject``
      - at proof size, three windows of 2^14 frames with every reject reason,
        x_Q exactly twice and exactly half of x_I (passing the gain check
