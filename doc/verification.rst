@@ -270,12 +270,13 @@ use the model's files.
        shares the special-function unit with the Cholesky and spectrum
        units; beats, register checkpoints and records against the model
    * - ``iqc_top_reject``
-     - at proof size, three windows of 2^14 frames with every reject reason,
+     - at proof size, four windows of 2^14 frames with every reject reason,
        x_Q exactly twice and exactly half of x_I (passing the gain check
        with a zero determinant), a set with every channel rejected that
-       swaps in with an empty mask, and sets that change only the even and
-       then only the odd channels, every beat and checkpoint against the
-       model
+       swaps in with an empty mask, sets that change only the even and then
+       only the odd channels, a chirp marker on channel 9 before each swap,
+       and a reset with a set pending, after which a marker swaps nothing;
+       every beat and checkpoint against the model
 
 The generator of ``host_arith`` checks on the model's intermediate values
 that each request of ``top_arith.txt`` meets the corners its ``expect``

@@ -12,13 +12,15 @@ verification document, section "Vector files".
   estimation window at W = 18 with tones near full scale, a WLOG write while
   that window is being solved, the swap at the next chirp marker and
   corrected output, checked against the model.
-* ``iqc_reject_in.txt``, ``iqc_reject_out.txt``, ``iqc_reject_regs.txt``: three
+* ``iqc_reject_in.txt``, ``iqc_reject_out.txt``, ``iqc_reject_regs.txt``: four
   windows of 2^14 frames back to back, the first with every channel rejected
   (every reason, and x_Q exactly twice and exactly half of x_I, which pass the
   gain check and give a zero determinant), the second accepting the even
   channels and the third the odd ones, each set swapped in at a chirp marker
   while the next window runs, one frame after a marker on channel 9 that
-  must be ignored. The generator checks every channel's reason.
+  must be ignored. A reset with the fourth set pending ends the run, and a
+  chirp marker after it must swap nothing. The generator checks every
+  channel's reason.
 * ``host_arith.txt`` with its ``_records.txt``, ``_rows.hex``, ``_cal.hex``
   and ``_steer.hex`` (proof size only): the requests of
   ``dv/tests/cases/top_arith.txt`` in the host script format, each alone
@@ -182,21 +184,21 @@ def _plan_samples(rng, plan, frames):
 
 
 def reject_stream(seed=31, wlog=iqc.WLOG_MIN):
-    """Three windows back to back with every reject reason and the gain limits, each
-    swapped in at a chirp marker while the next window runs, then corrected output."""
+    """Four windows back to back with every reject reason and the gain limits, each of
+    the first three swapped in at a chirp marker while the next window runs, then a
+    reset with the fourth set pending and a chirp marker after it."""
     frames = 1 << wlog
     rng = np.random.default_rng(seed)
     writer = gen_iqc.StreamWriter(rng)
     writer.idle(4, ready=1)
     writer.config(iqc.ctrl_word(True, True, wlog))
     writer.check()
-    windows = [_plan_samples(rng, plan, frames) for plan in REJECT_PLANS]
-    tail_i, tail_q = _plan_samples(rng, REJECT_PLANS[1], 2 * iqc.SOLVE_GUARD // iqc.CHANNELS)
-    for index in range(len(windows) + 1):
-        x_i, x_q = windows[index] if index < len(windows) else (tail_i, tail_q)
+    plans = REJECT_PLANS + [REJECT_PLANS[1]]
+    windows = [_plan_samples(rng, plan, frames) for plan in plans]
+    for index, (x_i, x_q) in enumerate(windows):
         swapped = index == 0
         stray = None                              # frame of a marker off channel 0
-        for frame in range(x_i.shape[1]):
+        for frame in range(frames):
             if stray is None and not swapped and writer.can_chirp() and frame % 16 == 0:
                 stray = frame
                 writer.check()                    # the set pending, its reasons visible
@@ -211,12 +213,24 @@ def reject_stream(seed=31, wlog=iqc.WLOG_MIN):
                 writer.check()                    # swapped in, only the mask's channels
         if not swapped:
             raise RuntimeError("no chirp marker fitted in window %d" % index)
-        if index < len(windows):
-            solved = writer.model.solved[index]
-            wanted = [reason for _, reason in REJECT_PLANS[index]]
-            if solved.reasons != wanted:
-                raise RuntimeError("window %d solved with reasons %s, planned %s" % (
-                    index, solved.reasons, wanted))
+    for index, plan in enumerate(plans):
+        wanted = [reason for _, reason in plan]
+        if writer.model.solved[index].reasons != wanted:
+            raise RuntimeError("window %d solved with reasons %s, planned %s" % (
+                index, writer.model.solved[index].reasons, wanted))
+
+    # reset with the last set pending: the set is gone and a marker swaps nothing
+    writer.idle(iqc.SOLVE_GUARD + 64, ready=1)
+    writer.check()
+    if writer.model.pending is None:
+        raise RuntimeError("no set pending before the reset")
+    writer.reset()
+    writer.idle(4, ready=1)
+    x_i, x_q = windows[1]
+    for frame in range(8):
+        for chan in range(iqc.CHANNELS):
+            chirp = 1 if chan == 0 and frame == 2 else 0
+            writer.sample(chan, int(x_i[chan, frame]), int(x_q[chan, frame]), chirp)
     writer.idle(16, ready=1)
     writer.check()
     return writer
