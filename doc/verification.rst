@@ -263,7 +263,8 @@ use the model's files.
      - at proof size, a full ring reached through the 16-bit wrap of
        ``RING_RD`` (0xfffd with four records, 0xffff with one), the writer
        waiting, ``STATUS`` with requests queued and in flight behind it,
-       and the release with ring addresses modulo the ring size
+       and the release with ring addresses modulo the ring size; then
+       DECERR on a row beat and on a record, which must act as SLVERR does
    * - ``top_shared``
      - at proof size, the ``iqc_reject`` stream while every distinct request
        of the directed script is pushed again and again, so the solver

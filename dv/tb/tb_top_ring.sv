@@ -83,6 +83,49 @@ module tb_top_ring;
     env.check_ring_wr("ring of one");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // DECODE ERRORS
+  // ---------------------------------------------------------------------------
+  // DECERR is a response other than OKAY as much as SLVERR: on a row beat it
+  // sets read_error and the beat's data is used as it is, on a record it
+  // sets WRITE_ERR and RING_WR still counts the record (specification,
+  // Calibration; interface, Results).
+  task automatic decode_errors();
+    int found;
+    logic [31:0] row_addr;
+    found = -1;
+    foreach (env.catalog[k]) begin
+      if (found < 0 && env.catalog[k].row >= 0 && env.catalog[k].error_beat != 32'hff &&
+          record_flags(env.catalog[k].bits) == 8'(1 << FLAG_READ_ERROR)) begin
+        found = k;
+      end
+    end
+    env.check(found >= 0, "catalog has a request whose only flag is read_error");
+    if (found < 0) return;
+    env.fresh_block(9);
+    env.select_cal(env.catalog[found].cal);
+    env.reg_write(REG_IRQ_STATUS, 32'h3ff);
+    for (int unsigned j = 0; j < 2; j++) begin
+      row_addr = RowBase + 32'h1000 + 32'(j * 256);
+      env.place_row(row_addr, env.catalog[found].row, 32'hff);
+      // the error beat of the catalog entry answers DECERR instead of SLVERR
+      env.u_mem.read_resp[(row_addr+32'(env.catalog[found].error_beat*(HK_AXI_DATA_W/8)))>>4] =
+          2'b11;
+      if (j == 1) env.u_mem.write_resp[env.accepted_rows.size()] = 2'b11;
+      env.reg_write(REG_REQ_ADDR, row_addr);
+      env.push_catalog_staged(found, row_addr);
+      env.wait_records(env.accepted_rows.size(), 20_000);
+    end
+    env.check(env.expect_queue.size() == 0 && env.seen[1].resp == 2'b11, $sformatf(
+              "DECERR on a row beat and on a record: %0d records still expected, BRESP %b",
+              env.expect_queue.size(),
+              env.seen[1].resp
+              ));
+    env.check_irq(10'((1 << IRQ_DONE) | (1 << IRQ_WRITE_ERR) | (1 << IRQ_REQ_FLAGGED)),
+                  10'h00f, 10'h00f, "DONE, WRITE_ERR and REQ_FLAGGED after the DECERR responses");
+    env.check_ring_wr("DECERR on a record");
+  endtask
+
   initial begin
     env.u_mem.read_latency = 64;
     env.u_mem.max_reads = HK_MAX_READS;
@@ -103,6 +146,7 @@ module tb_top_ring;
               "%0d unflagged catalog requests share one calibration", group.size()));
     ring_wrap();
     ring_ahead();
+    decode_errors();
     env.finish();
   end
 endmodule
