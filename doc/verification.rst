@@ -251,8 +251,9 @@ use the model's files.
      - at proof size, a write of one to ``DONE`` and ``WRITE_ERR`` timed so
        that a record's write response falls before, in and after its setup
        cycle; the bits must stay set exactly when the response is not before
-       that cycle, and ``irq_o`` must rise two cycles after a response and
-       fall two cycles after the setup cycle of a clearing write
+       that cycle, and ``irq_o`` must rise two cycles after a response or
+       after the setup cycle of a write that enables a set bit, and fall two
+       cycles after the setup cycle of a clearing write
    * - ``top_apb``
      - at proof size, writes with partial strobes to every writable
        register, ``TAB_DATA``, ``IRQ_STATUS`` and ``REQ_PUSH`` (PSLVERR, no

@@ -13,10 +13,16 @@ module tb_top_irq_race;
 
   // setup cycle of the last IRQ_STATUS write, in the cycle count of the
   // memory's logs
+  longint unsigned enable_setup_cycle = 0;
+
   always @(posedge env.clk) begin
     if (env.psel && !env.penable && env.pwrite &&
         env.paddr[HK_APB_ADDR_W-1:2] == REG_IRQ_STATUS[HK_APB_ADDR_W-1:2]) begin
       clear_setup_cycle = env.cycle;
+    end
+    if (env.psel && !env.penable && env.pwrite &&
+        env.paddr[HK_APB_ADDR_W-1:2] == REG_IRQ_ENABLE[HK_APB_ADDR_W-1:2]) begin
+      enable_setup_cycle = env.cycle;
     end
   end
 
@@ -121,6 +127,21 @@ module tb_top_irq_race;
                 clear_setup_cycle,
                 irq_fall_cycle,
                 clear_setup_cycle + 2
+                ));
+
+      // the same for an enable: DONE set, its enable written
+      env.reg_write(REG_IRQ_ENABLE, 32'h0);
+      env.push_catalog(normal_entry, RowBase + 32'((Trials + 1) * 256));
+      env.wait_records(env.accepted_rows.size(), 10_000);
+      env.cycles(10);
+      env.check(!env.irq, "irq_o low with DONE set and not enabled");
+      env.u_apb.write(REG_IRQ_ENABLE, 32'(1 << IRQ_DONE), error, waits);
+      env.cycles(10);
+      env.check(irq_rise_cycle == enable_setup_cycle + 2, $sformatf(
+                "enabling write decided in cycle %0d, irq_o rises in cycle %0d, expected %0d",
+                enable_setup_cycle,
+                irq_rise_cycle,
+                enable_setup_cycle + 2
                 ));
     end
     env.check(outcomes.exists(-1) && outcomes.exists(0) && outcomes.exists(1), $sformatf(
