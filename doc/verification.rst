@@ -250,7 +250,7 @@ use the model's files.
    * - ``top_irq_race``
      - at proof size, a write of one to ``DONE`` and ``WRITE_ERR`` timed so
        that a record's write response falls before, in and after its setup
-       cycle; the bits must stay set exactly when the response is not before
+       cycle. The bits must stay set exactly when the response is not before
        that cycle, and ``irq_o`` must rise two cycles after a response or
        after the setup cycle of a write that enables a set bit, and fall two
        cycles after the setup cycle of a clearing write
@@ -264,21 +264,22 @@ use the model's files.
      - at proof size, a full ring reached through the 16-bit wrap of
        ``RING_RD`` (0xfffd with four records, 0xffff with one), the writer
        waiting, ``STATUS`` with requests queued and in flight behind it,
-       and the release with ring addresses modulo the ring size; then
+       and the release with ring addresses modulo the ring size, then
        DECERR on a row beat and on a record, which must act as SLVERR does
    * - ``top_shared``
      - at proof size, the ``iqc_reject`` stream while every distinct request
        of the directed script is pushed again and again, so the solver
        shares the special-function unit with the Cholesky and spectrum
-       units; beats, register checkpoints and records against the model
+       units, with beats, register checkpoints and records against the
+       model
    * - ``iqc_top_reject``
      - at proof size, four windows of 2^14 frames with every reject reason,
        x_Q exactly twice and exactly half of x_I (passing the gain check
        with a zero determinant), a set with every channel rejected that
        swaps in with an empty mask, sets that change only the even and then
        only the odd channels, a chirp marker on channel 9 before each swap,
-       and a reset with a set pending, after which a marker swaps nothing;
-       every beat and checkpoint against the model
+       and a reset with a set pending, after which a marker swaps nothing,
+       with every beat and checkpoint against the model
 
 The generator of ``host_arith`` checks on the model's intermediate values
 that each request of ``top_arith.txt`` meets the corners its ``expect``
@@ -302,7 +303,7 @@ Cover points
      - ``hk_tb_env``
      - ``rst_ni`` falls while a request is between its push and its record,
        seen at the ports as an accepted ``REQ_PUSH`` write whose record has
-       no write response yet; ``top_reset`` also checks that each of its
+       no write response yet. ``top_reset`` also checks that each of its
        resets hits it
 
 Mutants
@@ -338,10 +339,10 @@ Host scripts
 ~~~~~~~~~~~~
 
 ``host_accept.txt`` pushes the 500 precision trials in order into a
-512-record ring. ``host_arith.txt`` (proof size only) pushes the requests of
-``dv/tests/cases/top_arith.txt`` one at a time, each with its own
-calibration and steering tables. ``host_directed.txt`` covers reset values, unmapped and
-read-only accesses, table index checks, refused pushes, table and ring
+512-record ring. ``host_arith.txt`` (proof size only) pushes the requests
+of ``dv/tests/cases/top_arith.txt`` one at a time, each with its own
+calibration and steering tables. ``host_directed.txt`` covers reset values,
+unmapped and read-only accesses, table index checks, refused pushes, table and ring
 accesses while busy, the corner rows, a full ring, a write error, a full
 queue and a push that straddles a reset. A script starts right after reset
 with an empty memory and an undefined steering table. Each script ``NAME``
@@ -468,8 +469,9 @@ restarts a window after a sequence error, changes ``WLOG`` mid-window,
 discards a window by clearing the estimation enable, misses chirp markers
 while a set is pending (overrun), stalls the sink, and ends with a reset in
 mid-window. ``--iqc-acceptance`` adds ``iqc_accept_*`` files in the same
-format for the 2^16-sample image-rejection case. ``dv/tb/gen_top_vectors.py`` writes
-``iqc_w18_*`` and ``iqc_reject_*`` in the same format.
+format for the 2^16-sample image-rejection case.
+``dv/tb/gen_top_vectors.py`` writes ``iqc_w18_*`` and ``iqc_reject_*`` in
+the same format.
 
 Formal proofs
 -------------
