@@ -240,7 +240,8 @@ use the model's files.
        normal number, exact cancellation to +0 in calibration, in
        covariance chains and in mirror pairs, a NaN and the largest
        binary16 value in a steering vector (a NaN and an infinite
-       denominator), bit for bit with and without backpressure
+       denominator), bit for bit with and without backpressure, and each
+       alone in the same number of cycles
    * - ``top_reset``
      - at proof size, a reset at five points of a request (right after the
        push, during the row reads, during the lane work, with a record held
