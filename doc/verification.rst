@@ -281,6 +281,7 @@ use the model's files.
        with a zero determinant), a set with every channel rejected that
        swaps in with an empty mask, sets that change only the even and then
        only the odd channels, a chirp marker on channel 9 before each swap,
+       one swap with correction off that shows once it is on again,
        and a reset with a set pending, after which a marker swaps nothing,
        with every beat and checkpoint against the model
 

@@ -18,7 +18,7 @@ verification document, section "Vector files".
   gain check and give a zero determinant), the second accepting the even
   channels and the third the odd ones, each set swapped in at a chirp marker
   while the next window runs, one frame after a marker on channel 9 that
-  must be ignored. A reset with the fourth set pending ends the run, and a
+  must be ignored, the second with correction off until after its swap. A reset with the fourth set pending ends the run, and a
   chirp marker after it must swap nothing. The generator checks every
   channel's reason.
 * ``host_arith.txt`` with its ``_records.txt``, ``_rows.hex``, ``_cal.hex``
@@ -201,6 +201,9 @@ def reject_stream(seed=31, wlog=iqc.WLOG_MIN):
         for frame in range(frames):
             if stray is None and not swapped and writer.can_chirp() and frame % 16 == 0:
                 stray = frame
+                if index == 2:
+                    # this swap happens with correction off, and shows once it is on
+                    writer.config(iqc.ctrl_word(False, True, wlog))
                 writer.check()                    # the set pending, its reasons visible
             marked = stray is not None and frame == stray + 1
             for chan in range(iqc.CHANNELS):
@@ -211,6 +214,8 @@ def reject_stream(seed=31, wlog=iqc.WLOG_MIN):
             if marked:
                 swapped = True
                 writer.check()                    # swapped in, only the mask's channels
+                if index == 2:
+                    writer.config(iqc.ctrl_word(True, True, wlog))
         if not swapped:
             raise RuntimeError("no chirp marker fitted in window %d" % index)
     for index, plan in enumerate(plans):
