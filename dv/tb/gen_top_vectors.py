@@ -14,18 +14,19 @@ verification document, section "Vector files".
   corrected output, checked against the model.
 * ``iqc_reject_in.txt``, ``iqc_reject_out.txt``, ``iqc_reject_regs.txt``: four
   windows of 2^14 frames back to back, the first with every channel rejected
-  (every reason, and x_Q exactly twice and exactly half of x_I, which pass the
-  gain check and give a zero determinant), the second accepting the even
-  channels and the third the odd ones, each set swapped in at a chirp marker
+  (every reason, and x_Q exactly twice and exactly half of x_I, which pass
+  the gain check and give a zero determinant), the second accepting the even
+  channels and the third the odd ones. Each set swaps in at a chirp marker
   while the next window runs, one frame after a marker on channel 9 that
-  must be ignored, the second with correction off until after its swap. A reset with the fourth set pending ends the run, and a
-  chirp marker after it must swap nothing. The generator checks every
-  channel's reason.
+  must be ignored, the second with correction off until after its swap. A
+  reset with the fourth set pending ends the run, and a chirp marker after
+  it must swap nothing. The generator checks every channel's reason.
 * ``host_arith.txt`` with its ``_records.txt``, ``_rows.hex``, ``_cal.hex``
   and ``_steer.hex`` (proof size only): the requests of
   ``dv/tests/cases/top_arith.txt`` in the host script format, each alone
-  with its own calibration and steering tables. The generator checks on the model's
-  intermediate values that every request meets the corners its case names.
+  with its own calibration and steering tables. The generator checks on the
+  model's intermediate values that every request meets the corners its case
+  names.
 """
 
 import argparse
