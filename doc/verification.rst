@@ -269,6 +269,12 @@ use the model's files.
        waiting, ``STATUS`` with requests queued and in flight behind it,
        and the release with ring addresses modulo the ring size, then
        DECERR on a row beat and on a record, which must act as SLVERR does
+   * - ``top_queue_race``
+     - at proof size, a push into the full queue and a ``STATUS`` read
+       swept cycle by cycle across the pop that a ``RING_RD`` write sets
+       off, in trials that repeat cycle for cycle from reset. A push must
+       be refused for a full queue exactly when the read in the same setup
+       cycle shows the queue full, and accepted once the row is read
    * - ``top_shared``
      - at proof size, the ``iqc_reject`` stream while every distinct request
        of the directed script is pushed again and again, so the solver
