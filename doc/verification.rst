@@ -290,6 +290,14 @@ use the model's files.
        one swap with correction off that shows once it is on again,
        and a reset with a set pending, after which a marker swaps nothing,
        with every beat and checkpoint against the model
+   * - ``iqc_top_race``
+     - at proof size, two windows of 2^14 frames so that the second set is
+       solved while the first is pending, and a chirp marker placed one
+       cycle before, in, one and two cycles after the cycle of that solve,
+       which the first run measures from ``irq_o``. A marker up to the
+       solve swaps the first set and leaves the second pending without
+       overrun, and a later one swaps the second after its overrun
+       (interface, Where requests meet)
 
 The generator of ``host_arith`` checks on the model's intermediate values
 that each request of ``top_arith.txt`` meets the corners its ``expect``
@@ -481,7 +489,9 @@ while a set is pending (overrun), stalls the sink, and ends with a reset in
 mid-window. ``--iqc-acceptance`` adds ``iqc_accept_*`` files in the same
 format for the 2^16-sample image-rejection case.
 ``dv/tb/gen_top_vectors.py`` writes ``iqc_w18_*`` and ``iqc_reject_*`` in
-the same format.
+the same format, and for ``iqc_top_race`` the samples of two windows
+(``iqc_race_samples.txt``) and the sets the solver gives for them
+(``iqc_race_sets.txt``).
 
 Formal proofs
 -------------

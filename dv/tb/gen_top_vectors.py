@@ -21,6 +21,10 @@ verification document, section "Vector files".
   must be ignored, the second with correction off until after its swap. A
   reset with the fourth set pending ends the run, and a chirp marker after
   it must swap nothing. The generator checks every channel's reason.
+* ``iqc_race_samples.txt`` and ``iqc_race_sets.txt``: two windows of 2^14
+  frames as ``channel x_i x_q`` lines in input order, and per set and
+  channel ``set channel reason c_iq c_qq dc_i dc_q`` as the solver gives
+  them, for a chirp marker timed on the solve of the second window.
 * ``host_arith.txt`` with its ``_records.txt``, ``_rows.hex``, ``_cal.hex``
   and ``_steer.hex`` (proof size only): the requests of
   ``dv/tests/cases/top_arith.txt`` in the host script format, each alone
@@ -242,6 +246,35 @@ def reject_stream(seed=31, wlog=iqc.WLOG_MIN):
     return writer
 
 
+def race_windows(seed=47, wlog=iqc.WLOG_MIN):
+    """Samples of two windows and the sets they give, for a swap in the cycle of a solve.
+
+    Returns (lines of "channel x_i x_q" in input order, lines "set channel reason
+    c_iq c_qq dc_i dc_q" for set 0 and set 1)."""
+    frames = 1 << wlog
+    rng = np.random.default_rng(seed)
+    samples = []
+    sets = []
+    for number, plan in enumerate((REJECT_PLANS[1], REJECT_PLANS[2])):
+        x_i, x_q = _plan_samples(rng, plan, frames)
+        sums = [iqsignal.moment_sums(x_i[chan], x_q[chan]) for chan in range(iqc.CHANNELS)]
+        reasons, coefs, _ = iqc.solve_set(sums, wlog)
+        wanted = [reason for _, reason in plan]
+        if reasons != wanted:
+            raise RuntimeError("race window %d solved with reasons %s, planned %s" % (
+                number, reasons, wanted))
+        for chan in range(iqc.CHANNELS):
+            coef = coefs[chan] or iqc.Coef(0, 0, 0, 0)
+            sets.append("%d %d %d %05x %05x %04x %04x" % (
+                number, chan, reasons[chan], coef.c_iq & 0x3FFFF, coef.c_qq & 0x3FFFF,
+                coef.dc_i & 0xFFFF, coef.dc_q & 0xFFFF))
+        for frame in range(frames):
+            for chan in range(iqc.CHANNELS):
+                samples.append("%x %04x %04x" % (chan, int(x_i[chan, frame]) & 0xFFFF,
+                                                 int(x_q[chan, frame]) & 0xFFFF))
+    return samples, sets
+
+
 def read_cases(path):
     """Requests of a case file as dicts with label, lam, row, cal and expect."""
     cases = []
@@ -452,6 +485,9 @@ def main():
         write_lines(args.out, "iqc_reject_regs.txt", writer.checks)
         for entry in writer.model.solved:
             print("iqc_reject window: mask %04x reasons %s" % (entry.mask, entry.reasons))
+        samples, sets = race_windows()
+        write_lines(args.out, "iqc_race_samples.txt", samples)
+        write_lines(args.out, "iqc_race_sets.txt", sets)
         solved = writer.model.solved
         for entry in solved:
             print("solved W=%d: reasons %s" % (entry.wlog, entry.reasons))
