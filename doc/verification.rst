@@ -294,7 +294,8 @@ use the model's files.
      - at proof size, two windows of 2^14 frames so that the second set is
        solved while the first is pending, and a chirp marker placed one
        cycle before, in, one and two cycles after the cycle of that solve,
-       which the first run measures from ``irq_o``. A marker up to the
+       which first runs measure from ``irq_o`` and from ``IQC_WINDOWS`` read
+       in every cycle around it, and must agree. A marker up to the
        solve swaps the first set and leaves the second pending without
        overrun, and a later one swaps the second after its overrun
        (interface, Where requests meet)
