@@ -284,7 +284,8 @@ use the model's files.
    * - ``iqc_top_reject``
      - at proof size, four windows of 2^14 frames with every reject reason,
        x_Q exactly twice and exactly half of x_I (passing the gain check
-       with a zero determinant), a set with every channel rejected that
+       with a zero determinant), x_Q a rounded multiple of x_I whose
+       rounded determinant is negative, a set with every channel rejected that
        swaps in with an empty mask, sets that change only the even and then
        only the odd channels, a chirp marker on channel 9 before each swap,
        one swap with correction off that shows once it is on again,

@@ -14,8 +14,9 @@ verification document, section "Vector files".
   corrected output, checked against the model.
 * ``iqc_reject_in.txt``, ``iqc_reject_out.txt``, ``iqc_reject_regs.txt``: four
   windows of 2^14 frames back to back, the first with every channel rejected
-  (every reason, and x_Q exactly twice and exactly half of x_I, which pass
-  the gain check and give a zero determinant), the second accepting the even
+  (every reason, x_Q exactly twice and exactly half of x_I, which pass the
+  gain check and give a zero determinant, and x_Q a rounded multiple of x_I
+  whose rounded determinant is negative), the second accepting the even
   channels and the third the odd ones. Each set swaps in at a chirp marker
   while the next window runs, one frame after a marker on channel 9 that
   must be ignored, the second with correction off until after its swap. A
@@ -132,7 +133,8 @@ def _proportional(rng, frames, numerator, denominator, offset=0):
 
 
 # Per window, per channel: ("tones", gain, delta), ("const_i", value), ("const_q", value),
-# ("zero",) or ("ratio", numerator, denominator, offset), with the reason the solver must give.
+# ("zero",), ("ratio", numerator, denominator, offset) or ("scaled", ratio), the last
+# with a negative rounded determinant, and the reason the solver must give.
 REJECT_PLANS = [
     # every channel rejected, so the set swaps in with an empty mask
     [(("const_i", 1234), iqc.REJ_ZERO_VAR), (("const_q", -77), iqc.REJ_ZERO_VAR),
@@ -140,7 +142,7 @@ REJECT_PLANS = [
      (("tones", 2.6, 10.0), iqc.REJ_GAIN), (("tones", 0.35, -10.0), iqc.REJ_GAIN),
      (("ratio", 3, 1, 0), iqc.REJ_GAIN), (("ratio", 1, 3, 0), iqc.REJ_GAIN),
      (("ratio", 2, 1, 0), iqc.REJ_DET), (("ratio", -1, 2, 0), iqc.REJ_DET),
-     (("ratio", 1, 1, 0), iqc.REJ_DET), (("ratio", -1, 1, 300), iqc.REJ_DET),
+     (("scaled", 1.43), iqc.REJ_DET), (("ratio", -1, 1, 300), iqc.REJ_DET),
      (("tones", 1.0, 45.0), iqc.REJ_PHASE), (("tones", 1.2, -50.0), iqc.REJ_PHASE),
      (("tones", 0.9, 44.0), iqc.REJ_PHASE), (("tones", 1.0, -60.0), iqc.REJ_PHASE)],
     # even channels accepted, odd channels rejected
@@ -148,7 +150,7 @@ REJECT_PLANS = [
      (("tones", 0.6, -20.0), iqc.REJ_NONE), (("const_i", -5), iqc.REJ_ZERO_VAR),
      (("tones", 1.9, 15.0), iqc.REJ_NONE), (("tones", 2.5, 0.0), iqc.REJ_GAIN),
      (("tones", 0.8, 35.0), iqc.REJ_NONE), (("tones", 1.0, -48.0), iqc.REJ_PHASE),
-     (("tones", 1.1, -35.0), iqc.REJ_NONE), (("ratio", -1, 2, -40), iqc.REJ_DET),
+     (("tones", 1.1, -35.0), iqc.REJ_NONE), (("scaled", 0.91), iqc.REJ_DET),
      (("tones", 0.7, 5.0), iqc.REJ_NONE), (("ratio", -4, 1, 0), iqc.REJ_GAIN),
      (("tones", 1.3, -5.0), iqc.REJ_NONE), (("zero",), iqc.REJ_ZERO_VAR),
      (("tones", 1.0, 25.0), iqc.REJ_NONE), (("tones", 1.0, 55.0), iqc.REJ_PHASE)],
@@ -157,11 +159,29 @@ REJECT_PLANS = [
      (("const_q", 9), iqc.REJ_ZERO_VAR), (("tones", 0.55, 12.0), iqc.REJ_NONE),
      (("tones", 3.0, 0.0), iqc.REJ_GAIN), (("tones", 1.7, -30.0), iqc.REJ_NONE),
      (("tones", 1.0, 70.0), iqc.REJ_PHASE), (("tones", 0.9, 33.0), iqc.REJ_NONE),
-     (("ratio", -1, 1, 0), iqc.REJ_DET), (("tones", 1.2, 20.0), iqc.REJ_NONE),
+     (("scaled", -1.12), iqc.REJ_DET), (("tones", 1.2, 20.0), iqc.REJ_NONE),
      (("tones", 0.3, 0.0), iqc.REJ_GAIN), (("tones", 1.05, -15.0), iqc.REJ_NONE),
      (("tones", 1.0, -43.0), iqc.REJ_PHASE), (("tones", 0.75, 28.0), iqc.REJ_NONE),
      (("const_i", 0), iqc.REJ_ZERO_VAR), (("tones", 1.25, -33.0), iqc.REJ_NONE)],
 ]
+
+
+def _negative_determinant(rng, frames, ratio):
+    """x_Q = round(ratio * x_I), one LSB off on a few samples, drawn until the solver's
+    rounded determinant D is below zero (specification, Solver, steps 5 and 6)."""
+    wlog = frames.bit_length() - 1
+    for _ in range(200):
+        s = iqsignal.clean_signal(rng, frames, amplitude=float(rng.uniform(500, 9000)),
+                                  noise_rms=200.0)
+        x_i = np.round(s.real).astype(np.int64)
+        x_q = np.round(ratio * x_i).astype(np.int64)
+        picks = rng.integers(0, frames, size=int(rng.integers(0, 5)))
+        x_q[picks] += rng.integers(-1, 2, size=len(picks))
+        x_q = np.clip(x_q, -32768, 32767)
+        _, _, detail = iqc.solve_channel(iqsignal.moment_sums(x_i, x_q), wlog)
+        if detail.get("D", 0) & 0x80000000 and fp.f32_int(detail["D"]) != 0:
+            return x_i, x_q
+    raise RuntimeError("no window with a negative determinant for ratio %g" % ratio)
 
 
 def _plan_samples(rng, plan, frames):
@@ -174,6 +194,8 @@ def _plan_samples(rng, plan, frames):
             a, b = iqsignal.impair(s, signal[1], signal[2], *rng.uniform(-200, 200, size=2))
         elif kind == "ratio":
             a, b = _proportional(rng, frames, signal[1], signal[2], signal[3])
+        elif kind == "scaled":
+            a, b = _negative_determinant(rng, frames, signal[1])
         elif kind == "zero":
             a, b = np.zeros(frames, dtype=np.int64), np.zeros(frames, dtype=np.int64)
         else:
