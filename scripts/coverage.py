@@ -14,6 +14,8 @@ PLAN = ROOT / "doc/verification.rst"
 README = ROOT / "README.md"
 UNITS = ["hk_ctl", "hk_snap", "hk_cov", "hk_cfma", "hk_chol", "hk_spec", "hk_sfu", "hk_iqc"]
 BRANCH_KINDS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
+# checker code may be hit, a counter of the other kinds must read zero
+KINDS = ("checker", "unreachable", "elaboration", "uncounted")
 TARGET = 90.0
 
 
@@ -27,23 +29,29 @@ def tests(build):
     return names
 
 
-def newest_input(build):
-    stamp = 0.0
-    for folder in ("rtl", "dv/tb", str(Path(build) / "vectors")):
-        for base, folders, files in os.walk(ROOT / folder):
-            folders[:] = [name for name in folders if name != "__pycache__"]
-            for name in files:
-                stamp = max(stamp, os.path.getmtime(os.path.join(base, name)))
-    return max(stamp, os.path.getmtime(ROOT / "scripts/run_test.sh"))
+def sources(list_file):
+    """Files a Verilator file list names, through -f and +incdir+."""
+    files, words = [], list_file.read_text().split()
+    for index, word in enumerate(words):
+        if word.startswith("+incdir+"):
+            files += [path for path in (ROOT / word[len("+incdir+"):]).iterdir() if path.is_file()]
+        elif word == "-f":
+            files += sources(ROOT / words[index + 1])
+        elif not word.startswith(("+", "-")) and words[index - 1] != "-f":
+            files.append(ROOT / word)
+    return files
 
 
 def stale(build, names):
-    limit = newest_input(build)
+    """Tests whose data is missing or older than their sources, options or vectors."""
+    common = [ROOT / "scripts/run_test.sh", ROOT / build / "vectors/done.stamp"]
     out = []
     for name in names:
         data = ROOT / build / f"tb_{name}/coverage.dat"
         result = ROOT / build / f"results/{name}.rc"
-        if not data.exists() or not result.exists() or data.stat().st_mtime < limit:
+        inputs = common + sources(ROOT / f"dv/tb/tb_{name}.f") + [ROOT / f"dv/tb/tb_{name}.args"]
+        newest = max(path.stat().st_mtime for path in inputs if path.exists())
+        if not data.exists() or not result.exists() or data.stat().st_mtime < newest:
             out.append(name)
     return out
 
@@ -69,32 +77,43 @@ def span(point):
     return lines
 
 
-def load_exclusions(files):
+def load_exclusions():
     """Resolve each exclusion's anchor to one line range of its file."""
     rules, errors = [], []
     rows = [line.split("\t") for line in EXCLUSIONS.read_text().splitlines()[1:] if line.strip()]
     for number, row in enumerate(rows, 2):
-        if len(row) != 5 or not row[4].strip():
-            errors.append(f"exclusions line {number}: needs file, anchor, lines, kind and reason")
+        if len(row) != 6 or not row[5].strip():
+            errors.append(f"exclusions line {number}: needs file, anchor, end, arms, kind and reason")
             continue
-        file, anchor, count, kind, reason = row
+        file, anchor, end, arms, kind, reason = row
         source = ROOT / file
         text = source.read_text().splitlines() if source.exists() else []
         hits = [index + 1 for index, code in enumerate(text) if anchor in code]
-        if len(hits) != 1 or kind not in ("checker", "unreachable") or not count.isdigit():
+        if len(hits) != 1 or kind not in KINDS:
             errors.append(f"exclusions line {number}: anchor found {len(hits)} times "
                           f"in {file}, kind {kind}")
             continue
         first = hits[0]
-        rules.append(dict(file=file, lines=set(range(first, first + int(count))), kind=kind,
-                          reason=reason, where=f"{file}:{first}", points=0, hits=0))
+        # the range is a line count or runs to the next line holding the end text
+        if end.isdigit():
+            last = first + int(end) - 1
+        else:
+            ends = [index + 1 for index, code in enumerate(text) if index >= first and end in code]
+            last = ends[0] if ends else 0
+        if last < first or last > len(text):
+            errors.append(f"exclusions line {number}: end {end} not found in {file}")
+            continue
+        rules.append(dict(file=file, lines=set(range(first, last + 1)), kind=kind,
+                          arms=None if arms == "all" else set(arms.split(",")),
+                          reason=reason, where=f"{file}:{first}-{last}", points=0, hits=0))
     return rules, errors
 
 
 def excluded(rules, file, point):
     lines = span(point) or {int(point["l"])}
     for rule in rules:
-        if rule["file"] == file and lines <= rule["lines"]:
+        if rule["file"] == file and lines <= rule["lines"] and \
+                (rule["arms"] is None or point["o"] in rule["arms"]):
             return rule
     return None
 
@@ -196,7 +215,7 @@ def main():
             code[key].update({k: v for k, v in point.items() if k != "count"})
             code[key]["count"] += point["count"]
 
-    rules, errors = load_exclusions({key[0] for key in code})
+    rules, errors = load_exclusions()
     failures += errors
     lines = defaultdict(lambda: [set(), set()])  # file: spanned lines, lines with a miss
     branches = defaultdict(lambda: [0, 0])
@@ -215,16 +234,12 @@ def main():
             branches[file][0] += 1
             branches[file][1] += point["count"] > 0
     for rule in rules:
-        for file in list(lines):
-            if file == rule["file"]:
-                lines[file][0] -= rule["lines"]
-                lines[file][1] -= rule["lines"]
         if rule["points"] == 0:
             failures.append(f"exclusion at {rule['where']} matches no coverage point")
-        if rule["kind"] == "unreachable" and rule["hits"]:
-            failures.append(f"exclusion at {rule['where']} is marked unreachable but was hit "
+        if rule["kind"] != "checker" and rule["hits"]:
+            failures.append(f"exclusion at {rule['where']} is marked {rule['kind']} but was hit "
                             f"{rule['hits']} times")
-        if rule["file"] in lines and not lines[rule["file"]][0]:
+        if rule["file"] not in lines:
             failures.append(f"exclusion at {rule['where']} takes the whole file")
 
     def unit(file):
