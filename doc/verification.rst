@@ -310,22 +310,6 @@ so the test sees each of those roundings. The sign of an exact zero does
 not reach the record, because every later sum that takes it has a nonzero
 term, so only the model's own check shows that the cancellations give +0.
 
-Cover points
-~~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cover point
-     - Place
-     - Hit when
-   * - ``TopResetMidRequest``
-     - ``hk_tb_env``
-     - ``rst_ni`` falls while a request is between its push and its record,
-       seen at the ports as an accepted ``REQ_PUSH`` write whose record has
-       no write response yet. ``top_reset`` also checks that each of its
-       resets hits it
-
 Coverage
 --------
 
@@ -525,9 +509,12 @@ so that the list stays true.
    * - ``IqcOverrun``
      - ``hk_iqc``
      - a set is solved while another is pending (sticky overrun)
-   * - ``ResetMidRequest``
+   * - ``TopResetMidRequest``
      - top-level testbench
-     - the block is reset while a request is queued or in flight
+     - ``rst_ni`` falls while a request is queued or in flight, seen at the
+       ports as an accepted ``REQ_PUSH`` write whose record has no write
+       response yet (``top_reset`` also checks that each of its resets hits
+       it)
 
 Results
 ~~~~~~~
