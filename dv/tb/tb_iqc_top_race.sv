@@ -9,22 +9,22 @@ module tb_iqc_top_race;
   localparam int unsigned Samples = 2 * WindowSamples;
   localparam logic [31:0] CtrlWord = 32'h0000_0e03;  // correct, estimate, WLOG 14
 
-  logic [ 3:0] sample_channel[Samples];
-  logic [15:0] sample_i      [Samples];
-  logic [15:0] sample_q      [Samples];
-  int unsigned set_reason    [2][HK_CHANNELS];
-  logic [31:0] set_ciq       [2][HK_CHANNELS];
-  logic [31:0] set_cqq       [2][HK_CHANNELS];
-  logic [31:0] set_dc        [2][HK_CHANNELS];
+  logic            [ 3:0] sample_channel          [Samples];
+  logic            [15:0] sample_i                [Samples];
+  logic            [15:0] sample_q                [Samples];
+  int unsigned            set_reason              [      2] [HK_CHANNELS];
+  logic            [31:0] set_ciq                 [      2] [HK_CHANNELS];
+  logic            [31:0] set_cqq                 [      2] [HK_CHANNELS];
+  logic            [31:0] set_dc                  [      2] [HK_CHANNELS];
 
   // cycle in which the last window sample is on the ports, and the last
   // rising edge of irq_o
-  longint unsigned samples_seen = 0;
-  longint unsigned last_sample_cycle = 0;
-  longint unsigned irq_rise_cycle = 0;
-  logic            irq_seen = 1'b0;
+  longint unsigned        samples_seen = 0;
+  longint unsigned        last_sample_cycle = 0;
+  longint unsigned        irq_rise_cycle = 0;
+  logic                   irq_seen = 1'b0;
 
-  longint unsigned windows_setup_cycle = 0;
+  longint unsigned        windows_setup_cycle = 0;
 
   always @(posedge env.clk) begin
     if (env.psel && !env.penable && !env.pwrite &&
@@ -46,7 +46,9 @@ module tb_iqc_top_race;
     fd = env.open_vector("iqc_race_samples.txt");
     if (fd == 0) return 1'b0;
     count = 0;
-    while ($fgets(line, fd) != 0 && count < Samples) begin
+    while ($fgets(
+        line, fd
+    ) != 0 && count < Samples) begin
       int unsigned channel, value_i, value_q;
       if ($sscanf(line, "%h %h %h", channel, value_i, value_q) == 3) begin
         sample_channel[count] = channel[3:0];
@@ -58,9 +60,12 @@ module tb_iqc_top_race;
     $fclose(fd);
     fd = env.open_vector("iqc_race_sets.txt");
     if (fd == 0) return 1'b0;
-    while ($fgets(line, fd) != 0) begin
+    while ($fgets(
+        line, fd
+    ) != 0) begin
       int unsigned number, channel, reason, ciq, cqq, dc_i, dc_q;
-      if ($sscanf(line, "%d %d %d %h %h %h %h", number, channel, reason, ciq, cqq, dc_i, dc_q
+      if ($sscanf(
+              line, "%d %d %d %h %h %h %h", number, channel, reason, ciq, cqq, dc_i, dc_q
           ) == 7) begin
         set_reason[number][channel] = reason;
         set_ciq[number][channel] = {{14{ciq[17]}}, ciq[17:0]};
@@ -159,7 +164,7 @@ module tb_iqc_top_race;
       accepted = set_reason[number][channel] == 0;
       want_ciq = accepted ? set_ciq[number][channel] : 32'h0;
       want_cqq = accepted ? set_cqq[number][channel] : IQC_CQQ_RESET;
-      want_dc = accepted ? set_dc[number][channel] : 32'h0;
+      want_dc  = accepted ? set_dc[number][channel] : 32'h0;
       env.reg_write(REG_IQC_COEF_SEL, 32'(channel));
       env.reg_read(REG_IQC_CIQ, ciq);
       env.reg_read(REG_IQC_CQQ, cqq);
@@ -221,7 +226,7 @@ module tb_iqc_top_race;
       // pending, the marker after it swaps the second, which replaced the
       // first with an overrun
       early = pending[0] && !irq_status[IRQ_IQC_OVERRUN] && wrong_first == 0;
-      late = !pending[0] && irq_status[IRQ_IQC_OVERRUN] && wrong_second == 0;
+      late  = !pending[0] && irq_status[IRQ_IQC_OVERRUN] && wrong_second == 0;
       env.check(swaps == 1 && windows == 2 && irq_status[IRQ_IQC_SWAP] && (early || late),
                 $sformatf(
                 "marker %0d cycles after the solve: pending %0d, overrun %0d, %0d swaps, %0d windows, %0d channels off the first set, %0d off the second",
@@ -238,7 +243,8 @@ module tb_iqc_top_race;
       early_seen |= early;
       late_seen |= late;
       if (offset == 0) begin
-        env.check(early, "marker in the cycle of the solve: the first set swaps in and the second stays pending without overrun");
+        env.check(early,
+                  "marker in the cycle of the solve: the first set swaps in and the second stays pending without overrun");
       end
     end
     env.check(early_seen && late_seen && ordered, $sformatf(

@@ -93,21 +93,20 @@ module tb_top_apb;
     env.reg_write(REG_TAB_ADDR, 32'h0000_0005);
     foreach (partial_strobes[k]) begin
       transfer(1'b1, REG_TAB_DATA, 32'h5555_aaaa, partial_strobes[k], 3'h0, rdata, error);
-      env.check(error, $sformatf("TAB_DATA write with strobes %b gives PSLVERR",
-                                 partial_strobes[k]));
+      env.check(error, $sformatf("TAB_DATA write with strobes %b gives PSLVERR", partial_strobes[k]
+                ));
     end
     env.reg_expect(REG_TAB_ADDR, 32'h0000_0005, 32'hffff_ffff,
                    "TAB_ADDR not advanced by refused TAB_DATA writes");
-    env.reg_expect(REG_TAB_DATA, 32'h0000_3c00, 32'hffff_ffff,
-                   "calibration word 5 still 1 + 0i");
+    env.reg_expect(REG_TAB_DATA, 32'h0000_3c00, 32'hffff_ffff, "calibration word 5 still 1 + 0i");
 
     // IRQ_STATUS bits kept
     env.reg_write(REG_CTRL, 32'h0);
     env.reg_write_expect(REG_REQ_PUSH, 32'h3c00_0001, 1'b1, "push refused to set PUSH_ERR");
     foreach (partial_strobes[k]) begin
       transfer(1'b1, REG_IRQ_STATUS, 32'h0000_03ff, partial_strobes[k], 3'h0, rdata, error);
-      env.check(error, $sformatf("IRQ_STATUS write with strobes %b gives PSLVERR",
-                                 partial_strobes[k]));
+      env.check(error, $sformatf(
+                "IRQ_STATUS write with strobes %b gives PSLVERR", partial_strobes[k]));
     end
     env.reg_expect(REG_IRQ_STATUS, 32'(1 << IRQ_PUSH_ERR), 32'h0000_03ff,
                    "PUSH_ERR status kept through the refused clearing writes");
@@ -120,11 +119,11 @@ module tb_top_apb;
     env.place_row(RowBase, env.catalog[normal_entry].row, 32'hff);
     env.reg_write(REG_REQ_ADDR, RowBase);
     foreach (partial_strobes[k]) begin
-      transfer(1'b1, REG_REQ_PUSH, {env.catalog[normal_entry].lambda,
-                                    env.catalog[normal_entry].cell_idx}, partial_strobes[k], 3'h0,
-               rdata, error);
-      env.check(error, $sformatf("REQ_PUSH write with strobes %b gives PSLVERR",
-                                 partial_strobes[k]));
+      transfer(1'b1, REG_REQ_PUSH, {
+               env.catalog[normal_entry].lambda, env.catalog[normal_entry].cell_idx},
+               partial_strobes[k], 3'h0, rdata, error);
+      env.check(error, $sformatf("REQ_PUSH write with strobes %b gives PSLVERR", partial_strobes[k]
+                ));
     end
     env.reg_expect(REG_REQ_TAG, 32'h0, 32'hffff_ffff, "no tag taken by the refused pushes");
     env.reg_expect(REG_STATUS, 32'(1 << STATUS_STAGED), 32'hffff_ffff,
@@ -156,8 +155,8 @@ module tb_top_apb;
                 ));
       transfer(1'b1, REG_IRQ_ENABLE | 12'(low), 32'(low + 1), 4'hf, 3'(7 - low), rdata, error);
       env.check(!error, $sformatf("IRQ_ENABLE write at offset %03h", REG_IRQ_ENABLE | 12'(low)));
-      env.reg_expect(REG_IRQ_ENABLE, 32'(low + 1), 32'hffff_ffff,
-                     $sformatf("IRQ_ENABLE written at offset %03h", REG_IRQ_ENABLE | 12'(low)));
+      env.reg_expect(REG_IRQ_ENABLE, 32'(low + 1), 32'hffff_ffff, $sformatf(
+                     "IRQ_ENABLE written at offset %03h", REG_IRQ_ENABLE | 12'(low)));
     end
     env.reg_write(REG_IRQ_ENABLE, 32'h0000_000f);
     env.select_cal(env.catalog[normal_entry].cal);
@@ -179,8 +178,9 @@ module tb_top_apb;
     env.run_script("host_directed", 1'b0);
     normal_entry = 0;
     foreach (env.catalog[k]) begin
-      if (env.catalog[k].row >= 0 && env.catalog[k].error_beat == 32'hff &&
-          record_flags(env.catalog[k].bits) == 8'h00) begin
+      if (env.catalog[k].row >= 0 && env.catalog[k].error_beat == 32'hff && record_flags(
+              env.catalog[k].bits
+          ) == 8'h00) begin
         normal_entry = k;
         break;
       end

@@ -54,8 +54,9 @@ module tb_top_irq_race;
     env.run_script("host_directed", 1'b0);
     normal_entry = 0;
     foreach (env.catalog[k]) begin
-      if (env.catalog[k].row >= 0 && env.catalog[k].error_beat == 32'hff &&
-          record_flags(env.catalog[k].bits) == 8'h00) begin
+      if (env.catalog[k].row >= 0 && env.catalog[k].error_beat == 32'hff && record_flags(
+              env.catalog[k].bits
+          ) == 8'h00) begin
         normal_entry = k;
         break;
       end
@@ -146,9 +147,15 @@ module tb_top_irq_race;
     end
     env.check(outcomes.exists(-1) && outcomes.exists(0) && outcomes.exists(1), $sformatf(
               "responses one cycle before, in and one cycle after the setup cycle: %0d, %0d, %0d trials",
-              outcomes.exists(-1) ? outcomes[-1] : 0,
-              outcomes.exists(0) ? outcomes[0] : 0,
-              outcomes.exists(1) ? outcomes[1] : 0
+              outcomes.exists(
+                  -1
+              ) ? outcomes[-1] : 0,
+              outcomes.exists(
+                  0
+              ) ? outcomes[0] : 0,
+              outcomes.exists(
+                  1
+              ) ? outcomes[1] : 0
               ));
     env.finish();
   end

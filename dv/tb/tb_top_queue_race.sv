@@ -63,7 +63,7 @@ module tb_top_queue_race;
     if (push_probe) begin
       env.u_apb.write(REG_REQ_PUSH, 32'h3c00_0077, error, waits);
       accepted = !error;
-      queued = -1;
+      queued   = -1;
       if (error) begin
         env.reg_expect(REG_PUSH_ERR, 32'(1 << PUSH_ERR_FULL), 32'hffff_ffff,
                        "a refused probe push was refused for a full queue only");
@@ -71,7 +71,7 @@ module tb_top_queue_race;
     end else begin
       env.u_apb.read(REG_STATUS, data, error, waits);
       accepted = 1'b0;
-      queued = int'(data[7:0]);
+      queued   = int'(data[7:0]);
     end
     probe_offset = int'(probe_setup - ring_rd_setup);
     while (env.u_mem.ar_log.size() == ars) @(posedge env.clk);
@@ -97,9 +97,10 @@ module tb_top_queue_race;
     env.request_epoch();
     env.run_script("host_directed", 1'b0);
     foreach (env.catalog[k]) begin
-      if (env.catalog[k].row >= 0 && env.catalog[k].error_beat == 32'hff &&
-          record_flags(env.catalog[k].bits) == 8'h00 && (group.size() == 0 ||
-          env.catalog[k].cal == env.catalog[group[0]].cal)) begin
+      if (env.catalog[k].row >= 0 && env.catalog[k].error_beat == 32'hff && record_flags(
+              env.catalog[k].bits
+          ) == 8'h00 &&
+              (group.size() == 0 || env.catalog[k].cal == env.catalog[group[0]].cal)) begin
         group.push_back(k);
       end
     end
@@ -139,11 +140,9 @@ module tb_top_queue_race;
       end
       if (offset > read_offset && !accepted_at[offset]) begin
         failures++;
-        env.check(1'b0, $sformatf(
-                  "push %0d cycles after RING_RD refused, the row was read at %0d",
-                  offset,
-                  read_offset
-                  ));
+        env.check(
+            1'b0, $sformatf(
+            "push %0d cycles after RING_RD refused, the row was read at %0d", offset, read_offset));
       end
     end
     env.check(failures == 0 && first_accepted > read_offset - Before, $sformatf(

@@ -83,7 +83,7 @@ module tb_top_reset;
     hits_before = env.reset_mid_request_hits;
     env.reset_assert();
     env.cycles(3);
-    env.u_mem.w_ready_hold  = 1'b0;
+    env.u_mem.w_ready_hold = 1'b0;
     env.u_mem.write_latency = 4;
     staged_addr = next_row_addr();
     fork
@@ -118,8 +118,8 @@ module tb_top_reset;
               ));
     dropped = env.drop_expected();
     env.request_epoch();
-    env.check(dropped == 2, $sformatf("reset %s abandoned %0d of 2 expected records", names[point],
-                                      dropped));
+    env.check(dropped == 2, $sformatf(
+              "reset %s abandoned %0d of 2 expected records", names[point], dropped));
 
     // reset values, with the address written right after the reset staged
     env.reg_expect(REG_REQ_ADDR, staged_addr, 32'hffff_ffff, "REQ_ADDR written right after reset");
@@ -166,9 +166,10 @@ module tb_top_reset;
     env.request_epoch();
     env.run_script("host_directed", 1'b0);
     foreach (env.catalog[k]) begin
-      if (env.catalog[k].row >= 0 && env.catalog[k].error_beat == 32'hff &&
-          record_flags(env.catalog[k].bits) == 8'h00 && (group.size() == 0 ||
-          env.catalog[k].cal == env.catalog[group[0]].cal)) begin
+      if (env.catalog[k].row >= 0 && env.catalog[k].error_beat == 32'hff && record_flags(
+              env.catalog[k].bits
+          ) == 8'h00 &&
+              (group.size() == 0 || env.catalog[k].cal == env.catalog[group[0]].cal)) begin
         group.push_back(k);
       end
     end

@@ -96,7 +96,9 @@ module tb_top_ring;
     found = -1;
     foreach (env.catalog[k]) begin
       if (found < 0 && env.catalog[k].row >= 0 && env.catalog[k].error_beat != 32'hff &&
-          record_flags(env.catalog[k].bits) == 8'(1 << FLAG_READ_ERROR)) begin
+          record_flags(
+              env.catalog[k].bits
+          ) == 8'(1 << FLAG_READ_ERROR)) begin
         found = k;
       end
     end
@@ -121,8 +123,8 @@ module tb_top_ring;
               env.expect_queue.size(),
               env.seen[1].resp
               ));
-    env.check_irq(10'((1 << IRQ_DONE) | (1 << IRQ_WRITE_ERR) | (1 << IRQ_REQ_FLAGGED)),
-                  10'h00f, 10'h00f, "DONE, WRITE_ERR and REQ_FLAGGED after the DECERR responses");
+    env.check_irq(10'((1 << IRQ_DONE) | (1 << IRQ_WRITE_ERR) | (1 << IRQ_REQ_FLAGGED)), 10'h00f,
+                  10'h00f, "DONE, WRITE_ERR and REQ_FLAGGED after the DECERR responses");
     env.check_ring_wr("DECERR on a record");
   endtask
 
@@ -136,9 +138,10 @@ module tb_top_ring;
     env.request_epoch();
     env.run_script("host_directed", 1'b0);
     foreach (env.catalog[k]) begin
-      if (env.catalog[k].row >= 0 && env.catalog[k].error_beat == 32'hff &&
-          record_flags(env.catalog[k].bits) == 8'h00 && (group.size() == 0 ||
-          env.catalog[k].cal == env.catalog[group[0]].cal)) begin
+      if (env.catalog[k].row >= 0 && env.catalog[k].error_beat == 32'hff && record_flags(
+              env.catalog[k].bits
+          ) == 8'h00 &&
+              (group.size() == 0 || env.catalog[k].cal == env.catalog[group[0]].cal)) begin
         group.push_back(k);
       end
     end

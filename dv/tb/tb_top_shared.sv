@@ -47,8 +47,8 @@ module tb_top_shared;
         @(posedge env.clk);
       end
       if (stream_reset) begin
-        env.note($sformatf("the stream's reset abandoned %0d expected records",
-                           env.drop_expected()));
+        env.note($sformatf("the stream's reset abandoned %0d expected records", env.drop_expected()
+                 ));
         env.request_epoch();
         break;
       end

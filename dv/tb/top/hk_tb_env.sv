@@ -316,10 +316,10 @@ module hk_tb_env;
   // Accepted pushes less write responses, from the ports alone. The count is
   // cleared on a clock edge with rst_n low rather than at the falling edge,
   // so that the edge after rst_n falls still samples the count from before.
-  logic [15:0] requests_open;
-  logic        push_accepted;
-  logic        record_answered;
-  int unsigned reset_mid_request_hits = 0;
+  logic        [15:0] requests_open;
+  logic               push_accepted;
+  logic               record_answered;
+  int unsigned        reset_mid_request_hits = 0;
 
   assign push_accepted = psel && penable && pready && pwrite && !pslverr &&
       paddr[HK_APB_ADDR_W-1:2] == REG_REQ_PUSH[HK_APB_ADDR_W-1:2];
