@@ -133,6 +133,15 @@ Steering reads
 and ``steer_rd_addr_o``. ``steer_rdata_i[l]`` holds bank ``l``'s word in
 the next cycle.
 
+Substitution lanes
+------------------
+
+Every lane slice of the substitution (``hk_chol_chains``) keeps its own copy
+of the step registers, loaded from the sequencer's next state in
+``hk_chol_subst``. Each z register file then takes its read address, write
+address and write mask from registers of its own lane, and no register
+drives the macros of all eight lanes.
+
 Denominators and records
 ------------------------
 

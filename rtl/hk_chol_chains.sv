@@ -2,23 +2,17 @@
 module hk_chol_chains
   import hk_pkg::*;
 #(
-    localparam int unsigned Z_DEPTH = HK_CHAINS * HK_SUB_LEN / 2,
-    localparam int unsigned Z_AW = (Z_DEPTH > 1) ? $clog2(Z_DEPTH) : 1
+    localparam int unsigned POS_W = $clog2(HK_SUB_PERIOD)
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
-    // READ STAGE
-    input  logic                       z_re_i,
-    input  logic      [      Z_AW-1:0] z_raddr_i,
+    // STEP SEQUENCE, NEXT STATE
+    input  logic                       next_run_i,
+    input  logic      [     POS_W-1:0] next_pos_i,
+    input  lane_opc_e                  next_opc_i,
+    input  logic      [  HK_IDX_W-1:0] next_row_i,
+    input  logic      [  HK_IDX_W-1:0] next_term_i,
     // BUILD STAGE
-    input  logic                       build_valid_i,
-    input  lane_opc_e                  build_opc_i,
-    input  logic                       build_first_i,
-    input  logic                       build_row_zero_i,
-    input  logic      [HK_CHAIN_W-1:0] build_chain_i,
-    input  logic                       z_rhigh_i,
-    input  logic      [      Z_AW-1:0] z_waddr_i,
-    input  logic                       z_whigh_i,
     input  cf16_t                      y_i,
     input  cf16_t                      steer_i,
     // LANE
@@ -28,14 +22,20 @@ module hk_chol_chains
     input  lane_res_t                  res_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // DENOMINATORS
-    input  logic                       den_load_i,
-    input  logic      [HK_CHAIN_W-1:0] den_chain_i,
+    input  logic                       next_den_load_i,
+    input  logic      [HK_CHAIN_W-1:0] next_den_chain_i,
     output f32_t                       den_o
 );
 
   `include "hk_assert.svh"
 
+  localparam int unsigned M = HK_SUB_LEN;
   localparam int unsigned C = HK_CHAINS;
+  localparam int unsigned P = HK_SUB_PERIOD;
+  localparam int unsigned IDX_W = HK_IDX_W;
+  localparam int unsigned CHAIN_W = HK_CHAIN_W;
+  localparam int unsigned Z_DEPTH = C * M / 2;
+  localparam int unsigned Z_AW = (Z_DEPTH > 1) ? $clog2(Z_DEPTH) : 1;
   localparam int unsigned RING = HK_SUB_PERIOD - HK_LANE_STAGES - 1;
   localparam logic [1:0] DEST_ACC = 2'd2;
   localparam logic [1:0] DEST_DEN = 2'd3;
@@ -47,6 +47,93 @@ module hk_chol_chains
   if (RING < 1) begin : g_ring_check
     $error("hk_chol_chains: step period too short for the lane loop");
   end
+  if (CHAIN_W + IDX_W - 1 != Z_AW) begin : g_addr_check
+    $error("hk_chol_chains: z file address width mismatch");
+  end
+
+  // ---------------------------------------------------------------------------
+  // STEP SEQUENCE COPY
+  // ---------------------------------------------------------------------------
+  // These registers repeat the sequencer of hk_chol_subst cycle for cycle.
+  // A copy per lane keeps the write mask and addresses of each z file on a
+  // register of its own instead of one register for the whole array.
+  logic                    run_q;
+  logic      [  POS_W-1:0] pos_q;
+  lane_opc_e               opc_q;
+  logic      [  IDX_W-1:0] row_q;
+  logic      [  IDX_W-1:0] term_q;
+  logic                    den_load_q;
+  logic      [CHAIN_W-1:0] den_chain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q       <= 1'b0;
+      pos_q       <= '0;
+      opc_q       <= LOP_SCALE2;
+      row_q       <= '0;
+      term_q      <= '0;
+      den_load_q  <= 1'b0;
+      den_chain_q <= '0;
+    end else begin
+      run_q       <= next_run_i;
+      pos_q       <= next_pos_i;
+      opc_q       <= next_opc_i;
+      row_q       <= next_row_i;
+      term_q      <= next_term_i;
+      den_load_q  <= next_den_load_i;
+      den_chain_q <= next_den_chain_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // READ STAGE
+  // ---------------------------------------------------------------------------
+  logic               chain_valid;
+  logic [CHAIN_W-1:0] chain;
+  logic               first;
+  logic               z_re;
+  logic [   Z_AW-1:0] z_raddr;
+
+  if (C < P) begin : g_idle_slots
+    assign chain_valid = run_q && pos_q < POS_W'(C);
+  end else begin : g_no_idle_slots
+    assign chain_valid = run_q;
+  end
+  assign chain = pos_q[CHAIN_W-1:0];
+  assign first = (opc_q == LOP_NMACC && term_q == '0) || (opc_q == LOP_SCALE2 && row_q == '0);
+  assign z_re = chain_valid && opc_q == LOP_NMACC;
+  assign z_raddr = Z_AW'({chain, term_q} >> 1);
+
+  // ---------------------------------------------------------------------------
+  // BUILD STAGE
+  // ---------------------------------------------------------------------------
+  logic                    build_valid_q;
+  lane_opc_e               build_opc_q;
+  logic                    build_first_q;
+  logic      [CHAIN_W-1:0] build_chain_q;
+  logic      [  IDX_W-1:0] build_row_q;
+  logic                    build_term_odd_q;
+  logic                    build_row_zero;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      build_valid_q    <= 1'b0;
+      build_opc_q      <= LOP_SCALE2;
+      build_first_q    <= 1'b0;
+      build_chain_q    <= '0;
+      build_row_q      <= '0;
+      build_term_odd_q <= 1'b0;
+    end else begin
+      build_valid_q    <= chain_valid;
+      build_opc_q      <= opc_q;
+      build_first_q    <= first;
+      build_chain_q    <= chain;
+      build_row_q      <= row_q;
+      build_term_odd_q <= term_q[0];
+    end
+  end
+
+  assign build_row_zero = build_row_q == '0;
 
   // ---------------------------------------------------------------------------
   // ACCUMULATOR RING
@@ -66,27 +153,29 @@ module hk_chol_chains
   // ---------------------------------------------------------------------------
   // Z FILE
   // ---------------------------------------------------------------------------
-  logic  [63:0] z_rdata;
-  logic         z_we;
-  logic  [63:0] z_wmask;
-  cf16_t        z_value;
-  cf16_t        acc_half;
+  logic  [    63:0] z_rdata;
+  logic             z_we;
+  logic  [Z_AW-1:0] z_waddr;
+  logic  [    63:0] z_wmask;
+  cf16_t            z_value;
+  cf16_t            acc_half;
 
   assign acc_half = hk_cf32_to_cf16(ring_out);
-  assign z_value  = z_rhigh_i ? z_rdata[63:32] : z_rdata[31:0];
-  assign z_we     = build_valid_i && build_opc_i == LOP_SQMAG;
-  assign z_wmask  = z_whigh_i ? {{32{1'b1}}, 32'h0} : {32'h0, {32{1'b1}}};
+  assign z_value  = build_term_odd_q ? z_rdata[63:32] : z_rdata[31:0];
+  assign z_we     = build_valid_q && build_opc_q == LOP_SQMAG;
+  assign z_waddr  = Z_AW'({build_chain_q, build_row_q} >> 1);
+  assign z_wmask  = build_row_q[0] ? {{32{1'b1}}, 32'h0} : {32'h0, {32{1'b1}}};
 
   hk_ram_1r1w #(
       .WIDTH(64),
       .DEPTH(Z_DEPTH)
   ) u_zfile (
       .clk_i  (clk_i),
-      .re_i   (z_re_i),
-      .raddr_i(z_raddr_i),
+      .re_i   (z_re),
+      .raddr_i(z_raddr),
       .rdata_o(z_rdata),
       .we_i   (z_we),
-      .waddr_i(z_waddr_i),
+      .waddr_i(z_waddr),
       .wdata_i({acc_half, acc_half}),
       .wmask_i(z_wmask)
   );
@@ -105,8 +194,8 @@ module hk_chol_chains
     if (den_back) begin
       den_q[HK_CHAIN_W'(res_i.dest[DEST_INDEX_W-1:0])] <= res_i.value.re;
     end
-    if (den_load_i) begin
-      den_out_q <= den_q[den_chain_i];
+    if (den_load_q) begin
+      den_out_q <= den_q[den_chain_q];
     end
   end
 
@@ -128,23 +217,23 @@ module hk_chol_chains
 
   always_comb begin
     op_d = '0;
-    if (build_valid_i) begin
+    if (build_valid_q) begin
       op_d.valid = 1'b1;
       op_d.owner = OWN_CHOL;
-      op_d.opc   = build_opc_i;
-      op_d.dest  = {DEST_ACC, DEST_INDEX_W'(build_chain_i)};
-      if (build_opc_i == LOP_NMACC) begin
+      op_d.opc   = build_opc_q;
+      op_d.dest  = {DEST_ACC, DEST_INDEX_W'(build_chain_q)};
+      if (build_opc_q == LOP_NMACC) begin
         op_d.x = z_value;
         op_d.y = y_i;
-        op_d.e = build_first_i ? hk_cf16_to_cf32(steer_i) : ring_out;
-      end else if (build_opc_i == LOP_SCALE2) begin
-        op_d.x = build_first_i ? steer_half : acc_half;
+        op_d.e = build_first_q ? hk_cf16_to_cf32(steer_i) : ring_out;
+      end else if (build_opc_q == LOP_SCALE2) begin
+        op_d.x = build_first_q ? steer_half : acc_half;
         op_d.y = y_i;
         op_d.e = NEG_ZERO_PAIR;
       end else begin
-        op_d.dest = {DEST_DEN, DEST_INDEX_W'(build_chain_i)};
+        op_d.dest = {DEST_DEN, DEST_INDEX_W'(build_chain_q)};
         op_d.x    = acc_half;
-        op_d.e.re = build_row_zero_i ? 32'h0 : den_q[build_chain_i];
+        op_d.e.re = build_row_zero ? 32'h0 : den_q[build_chain_q];
       end
     end
   end
@@ -162,7 +251,7 @@ module hk_chol_chains
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  `HK_ASSERT(KnownStep, build_valid_i |-> build_opc_i inside {LOP_NMACC, LOP_SCALE2, LOP_SQMAG})
+  `HK_ASSERT(KnownStep, build_valid_q |-> build_opc_q inside {LOP_NMACC, LOP_SCALE2, LOP_SQMAG})
   `HK_ASSERT(DenChainInRange, den_back |-> res_i.dest[DEST_INDEX_W-1:0] < DEST_INDEX_W'(C))
 
 `ifndef SYNTHESIS
@@ -198,8 +287,8 @@ module hk_chol_chains
     if (!rst_ni) begin
       ghost_den_steps_q <= '0;
     end else begin
-      if (z_we && build_row_zero_i) begin
-        ghost_den_steps_q[build_chain_i] <= '0;
+      if (z_we && build_row_zero) begin
+        ghost_den_steps_q[build_chain_q] <= '0;
       end
       if (den_back) begin
         ghost_den_steps_q[HK_CHAIN_W'(res_i.dest[DEST_INDEX_W-1:0])] <=
@@ -209,10 +298,10 @@ module hk_chol_chains
   end
 
   `HK_ASSERT(DenFinalAtLoad,
-             den_load_i |-> ghost_den_steps_q[den_chain_i] == (HK_IDX_W + 1)'(HK_SUB_LEN))
+             den_load_q |-> ghost_den_steps_q[den_chain_q] == (HK_IDX_W + 1)'(HK_SUB_LEN))
   `HK_ASSERT(
       RingHoldsOwnChain,
-      build_valid_i && !build_first_i |-> ghost_ring_q[RING-1].valid && !ghost_ring_q[RING-1].den && ghost_ring_q[RING-1].chain == build_chain_i)
+      build_valid_q && !build_first_q |-> ghost_ring_q[RING-1].valid && !ghost_ring_q[RING-1].den && ghost_ring_q[RING-1].chain == build_chain_q)
 `endif
 
 endmodule

@@ -41,8 +41,6 @@ module hk_chol_subst
   localparam int unsigned POS_W = $clog2(P);
   localparam int unsigned IDX_W = HK_IDX_W;
   localparam int unsigned CHAIN_W = HK_CHAIN_W;
-  localparam int unsigned Z_DEPTH = C * M / 2;
-  localparam int unsigned Z_AW = (Z_DEPTH > 1) ? $clog2(Z_DEPTH) : 1;
 
   // Reads happen two cycles ahead of issue, so every event of the phase
   // counter below sits READ_LEAD later than the issue cycle it names.
@@ -55,8 +53,8 @@ module hk_chol_subst
   if ((1 << $clog2(M)) != M || (1 << $clog2(C)) != C || C < 2) begin : g_size_check
     $error("hk_chol_subst: chains and subarray length must be powers of two");
   end
-  if (CHAIN_W + IDX_W - 1 != Z_AW || CHAIN_W + IDX_W != HK_STEER_AW) begin : g_addr_check
-    $error("hk_chol_subst: z file or steering address width mismatch");
+  if (CHAIN_W + IDX_W != HK_STEER_AW) begin : g_addr_check
+    $error("hk_chol_subst: steering address width mismatch");
   end
   // The last chain's final denominator is written one cycle before its load.
   if (C > P + 1) begin : g_den_check
@@ -66,12 +64,19 @@ module hk_chol_subst
   // ---------------------------------------------------------------------------
   // STEP SEQUENCE
   // ---------------------------------------------------------------------------
+  logic                      active_d;
   logic                      active_q;
+  logic      [  PHASE_W-1:0] phase_d;
   logic      [  PHASE_W-1:0] phase_q;
+  logic                      run_d;
   logic                      run_q;
+  logic      [    POS_W-1:0] pos_d;
   logic      [    POS_W-1:0] pos_q;
+  lane_opc_e                 opc_d;
   lane_opc_e                 opc_q;
+  logic      [    IDX_W-1:0] row_d;
   logic      [    IDX_W-1:0] row_q;
+  logic      [    IDX_W-1:0] term_d;
   logic      [    IDX_W-1:0] term_q;
   logic      [FACTOR_AW-1:0] factor_ptr_q;
   logic                      step_end;
@@ -80,53 +85,71 @@ module hk_chol_subst
   assign step_end  = run_q && pos_q == POS_W'(P - 1);
   assign last_step = opc_q == LOP_SQMAG && row_q == IDX_W'(M - 1);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-      phase_q  <= '0;
-    end else if (start_i) begin
-      active_q <= 1'b1;
-      phase_q  <= '0;
+  always_comb begin
+    active_d = active_q;
+    phase_d  = phase_q;
+    if (start_i) begin
+      active_d = 1'b1;
+      phase_d  = '0;
     end else if (active_q) begin
       if (phase_q == PHASE_W'(DEN_LAST_AT)) begin
-        active_q <= 1'b0;
+        active_d = 1'b0;
       end
-      phase_q <= phase_q + 1'b1;
+      phase_d = phase_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    run_d  = run_q;
+    pos_d  = pos_q;
+    opc_d  = opc_q;
+    row_d  = row_q;
+    term_d = term_q;
+    if (start_i) begin
+      run_d  = 1'b1;
+      pos_d  = '0;
+      opc_d  = LOP_SCALE2;
+      row_d  = '0;
+      term_d = '0;
+    end else if (run_q) begin
+      pos_d = step_end ? '0 : pos_q + 1'b1;
+      if (step_end) begin
+        if (opc_q == LOP_NMACC) begin
+          if (term_q == row_q - 1'b1) begin
+            opc_d = LOP_SCALE2;
+          end else begin
+            term_d = term_q + 1'b1;
+          end
+        end else if (opc_q == LOP_SCALE2) begin
+          opc_d = LOP_SQMAG;
+        end else if (last_step) begin
+          run_d = 1'b0;
+        end else begin
+          row_d  = row_q + 1'b1;
+          term_d = '0;
+          opc_d  = LOP_NMACC;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_q  <= 1'b0;
-      pos_q  <= '0;
-      opc_q  <= LOP_SCALE2;
-      row_q  <= '0;
-      term_q <= '0;
-    end else if (start_i) begin
-      run_q  <= 1'b1;
-      pos_q  <= '0;
-      opc_q  <= LOP_SCALE2;
-      row_q  <= '0;
-      term_q <= '0;
-    end else if (run_q) begin
-      pos_q <= step_end ? '0 : pos_q + 1'b1;
-      if (step_end) begin
-        if (opc_q == LOP_NMACC) begin
-          if (term_q == row_q - 1'b1) begin
-            opc_q <= LOP_SCALE2;
-          end else begin
-            term_q <= term_q + 1'b1;
-          end
-        end else if (opc_q == LOP_SCALE2) begin
-          opc_q <= LOP_SQMAG;
-        end else if (last_step) begin
-          run_q <= 1'b0;
-        end else begin
-          row_q  <= row_q + 1'b1;
-          term_q <= '0;
-          opc_q  <= LOP_NMACC;
-        end
-      end
+      active_q <= 1'b0;
+      phase_q  <= '0;
+      run_q    <= 1'b0;
+      pos_q    <= '0;
+      opc_q    <= LOP_SCALE2;
+      row_q    <= '0;
+      term_q   <= '0;
+    end else begin
+      active_q <= active_d;
+      phase_q  <= phase_d;
+      run_q    <= run_d;
+      pos_q    <= pos_d;
+      opc_q    <= opc_d;
+      row_q    <= row_d;
+      term_q   <= term_d;
     end
   end
 
@@ -136,8 +159,6 @@ module hk_chol_subst
   logic               chain_valid;
   logic [CHAIN_W-1:0] chain;
   logic               first;
-  logic               z_re;
-  logic [   Z_AW-1:0] z_raddr;
 
   if (C < P) begin : g_idle_slots
     assign chain_valid = run_q && pos_q < POS_W'(C);
@@ -148,8 +169,6 @@ module hk_chol_subst
   assign first = (opc_q == LOP_NMACC && term_q == '0) || (opc_q == LOP_SCALE2 && row_q == '0);
   assign steer_rd_en_o = chain_valid && first;
   assign steer_rd_addr_o = {chain, row_q};
-  assign z_re = chain_valid && opc_q == LOP_NMACC;
-  assign z_raddr = Z_AW'({chain, term_q} >> 1);
   assign factor_re_o = run_q && opc_q == LOP_NMACC && pos_q == '0;
   assign factor_raddr_o = factor_ptr_q;
 
@@ -166,29 +185,17 @@ module hk_chol_subst
   // ---------------------------------------------------------------------------
   // BUILD STAGE
   // ---------------------------------------------------------------------------
-  logic                    build_valid_q;
-  lane_opc_e               build_opc_q;
-  logic                    build_first_q;
-  logic      [CHAIN_W-1:0] build_chain_q;
-  logic      [  IDX_W-1:0] build_row_q;
-  logic                    build_term_odd_q;
-  cf16_t                   build_y;
+  lane_opc_e             build_opc_q;
+  logic      [IDX_W-1:0] build_row_q;
+  cf16_t                 build_y;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      build_valid_q    <= 1'b0;
-      build_opc_q      <= LOP_SCALE2;
-      build_first_q    <= 1'b0;
-      build_chain_q    <= '0;
-      build_row_q      <= '0;
-      build_term_odd_q <= 1'b0;
+      build_opc_q <= LOP_SCALE2;
+      build_row_q <= '0;
     end else begin
-      build_valid_q    <= chain_valid;
-      build_opc_q      <= opc_q;
-      build_first_q    <= first;
-      build_chain_q    <= chain;
-      build_row_q      <= row_q;
-      build_term_odd_q <= term_q[0];
+      build_opc_q <= opc_q;
+      build_row_q <= row_q;
     end
   end
 
@@ -209,6 +216,8 @@ module hk_chol_subst
   logic               release_q;
   logic               den_load;
   logic [CHAIN_W-1:0] den_chain;
+  logic               den_load_d;
+  logic [CHAIN_W-1:0] den_chain_d;
   logic               den_valid_q;
   logic [CHAIN_W-1:0] den_chain_q;
   logic               den_last_q;
@@ -216,6 +225,9 @@ module hk_chol_subst
   assign den_load = active_q && phase_q >= PHASE_W'(DEN_FIRST_LOAD) &&
       phase_q < PHASE_W'(DEN_LAST_AT);
   assign den_chain = CHAIN_W'(phase_q - PHASE_W'(DEN_FIRST_LOAD));
+  assign den_load_d = active_d && phase_d >= PHASE_W'(DEN_FIRST_LOAD) &&
+      phase_d < PHASE_W'(DEN_LAST_AT);
+  assign den_chain_d = CHAIN_W'(phase_d - PHASE_W'(DEN_FIRST_LOAD));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -243,22 +255,17 @@ module hk_chol_subst
     hk_chol_chains u_chains (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
-        .z_re_i          (z_re),
-        .z_raddr_i       (z_raddr),
-        .build_valid_i   (build_valid_q),
-        .build_opc_i     (build_opc_q),
-        .build_first_i   (build_first_q),
-        .build_row_zero_i(build_row_q == '0),
-        .build_chain_i   (build_chain_q),
-        .z_rhigh_i       (build_term_odd_q),
-        .z_waddr_i       (Z_AW'({build_chain_q, build_row_q} >> 1)),
-        .z_whigh_i       (build_row_q[0]),
+        .next_run_i      (run_d),
+        .next_pos_i      (pos_d),
+        .next_opc_i      (opc_d),
+        .next_row_i      (row_d),
+        .next_term_i     (term_d),
         .y_i             (build_y),
         .steer_i         (steer_rdata_i[lane]),
         .op_o            (lane_op_o[lane]),
         .res_i           (lane_res_i[lane]),
-        .den_load_i      (den_load),
-        .den_chain_i     (den_chain),
+        .next_den_load_i (den_load_d),
+        .next_den_chain_i(den_chain_d),
         .den_o           (den_o[lane])
     );
   end
@@ -271,5 +278,18 @@ module hk_chol_subst
   `HK_ASSERT(FactorReadAll, step_end && last_step |-> factor_ptr_q == FACTOR_AW'(UPPER))
   `HK_ASSERT(FactorReadInRange, factor_re_o |-> factor_ptr_q < FACTOR_AW'(UPPER))
   `HK_ASSERT(IssueBeforeRelease, run_q |-> phase_q < PHASE_W'(HK_SUB_ISSUE))
+
+`ifndef SYNTHESIS
+  // Each slice's copy of the step controls must match the sequencer above.
+  for (genvar lane = 0; lane < L; lane++) begin : g_copy_assert
+    `HK_ASSERT(SliceStepCopy,
+               g_lane[lane].u_chains.run_q == run_q && g_lane[lane].u_chains.pos_q == pos_q &&
+               g_lane[lane].u_chains.opc_q == opc_q && g_lane[lane].u_chains.row_q == row_q &&
+               g_lane[lane].u_chains.term_q == term_q)
+    `HK_ASSERT(SliceDenCopy,
+               g_lane[lane].u_chains.den_load_q == den_load &&
+               (!den_load || g_lane[lane].u_chains.den_chain_q == den_chain))
+  end
+`endif
 
 endmodule
