@@ -49,6 +49,13 @@ chains per lane.
 
 The proof size is selected with the define ``HK_PROOF_SIZE``.
 
+Conventions
+-----------
+
+Local parameters of the RTL are upper case with underscores (``FACTOR_AW``),
+and assertion and cover labels are CamelCase without a prefix
+(``QueueNoOverflow``, ``IqcSwap``).
+
 Number formats
 --------------
 

@@ -447,7 +447,7 @@ name internal registers and must follow when those are renamed.
        chirp-marked channel 0 sample is in the input register, and then
        become the pending set if the solver accepted that channel.
        ``pending_o`` follows the model. The solver side is free. The unit's
-       ``p_swap_only_at_chirp`` is included.
+       ``ActiveSetOnlyAtChirp`` is included.
      - smtbmc yices
      - unbounded, k-induction depth 3
      - 29 s

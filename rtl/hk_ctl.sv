@@ -169,6 +169,6 @@ module hk_ctl
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  `HK_ASSERT(a_pop_needs_head, req_pop_i |-> req_valid_o)
+  `HK_ASSERT(PopNeedsHead, req_pop_i |-> req_valid_o)
 
 endmodule

@@ -14,16 +14,16 @@ module hk_ctl_queue
 
   `include "hk_assert.svh"
 
-  localparam int unsigned PtrW = $clog2(HK_QUEUE_DEPTH);
-  localparam int unsigned DescW = $bits(req_desc_t);
+  localparam int unsigned PTR_W = $clog2(HK_QUEUE_DEPTH);
+  localparam int unsigned DESC_W = $bits(req_desc_t);
 
-  logic      [      PtrW-1:0] wr_ptr_q;
-  logic      [      PtrW-1:0] rd_ptr_q;
-  logic      [      PtrW-1:0] rd_ptr_d;
+  logic      [     PTR_W-1:0] wr_ptr_q;
+  logic      [     PTR_W-1:0] rd_ptr_q;
+  logic      [     PTR_W-1:0] rd_ptr_d;
   logic      [HK_QUEUE_W-1:0] count_q;
   logic                       bypass_q;
   req_desc_t                  bypass_desc_q;
-  logic      [     DescW-1:0] ram_rdata;
+  logic      [    DESC_W-1:0] ram_rdata;
 
   // ---------------------------------------------------------------------------
   // POINTERS
@@ -58,7 +58,7 @@ module hk_ctl_queue
   // STORAGE
   // ---------------------------------------------------------------------------
   hk_ram_1r1w #(
-      .WIDTH(DescW),
+      .WIDTH(DESC_W),
       .DEPTH(HK_QUEUE_DEPTH)
   ) u_ram (
       .clk_i  (clk_i),
@@ -68,7 +68,7 @@ module hk_ctl_queue
       .we_i   (push_i),
       .waddr_i(wr_ptr_q),
       .wdata_i(push_desc_i),
-      .wmask_i({DescW{1'b1}})
+      .wmask_i({DESC_W{1'b1}})
   );
 
   assign valid_o = count_q != '0;
@@ -78,13 +78,13 @@ module hk_ctl_queue
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  if ((1 << PtrW) != HK_QUEUE_DEPTH) begin : g_depth_check
+  if ((1 << PTR_W) != HK_QUEUE_DEPTH) begin : g_depth_check
     $error("hk_ctl_queue: HK_QUEUE_DEPTH must be a power of two");
   end
 
-  `HK_ASSERT(a_queue_no_overflow, push_i |-> count_q < HK_QUEUE_W'(HK_QUEUE_DEPTH))
-  `HK_ASSERT(a_queue_no_underflow, pop_i |-> count_q != '0)
-  `HK_ASSERT(a_queue_count_range, count_q <= HK_QUEUE_W'(HK_QUEUE_DEPTH))
-  `HK_ASSERT(a_queue_head_stable, valid_o && !pop_i |=> $stable(head_o))
+  `HK_ASSERT(QueueNoOverflow, push_i |-> count_q < HK_QUEUE_W'(HK_QUEUE_DEPTH))
+  `HK_ASSERT(QueueNoUnderflow, pop_i |-> count_q != '0)
+  `HK_ASSERT(QueueCountRange, count_q <= HK_QUEUE_W'(HK_QUEUE_DEPTH))
+  `HK_ASSERT(QueueHeadStable, valid_o && !pop_i |=> $stable(head_o))
 
 endmodule

@@ -47,89 +47,89 @@ module hk_ctl_regs
   // ---------------------------------------------------------------------------
   // REGISTER MAP
   // ---------------------------------------------------------------------------
-  localparam int unsigned WordW = HK_APB_ADDR_W - 2;
-  localparam logic [WordW-1:0] RegId = WordW'(12'h000 >> 2);
-  localparam logic [WordW-1:0] RegCtrl = WordW'(12'h004 >> 2);
-  localparam logic [WordW-1:0] RegStatus = WordW'(12'h008 >> 2);
-  localparam logic [WordW-1:0] RegIrqStatus = WordW'(12'h00c >> 2);
-  localparam logic [WordW-1:0] RegIrqEnable = WordW'(12'h010 >> 2);
-  localparam logic [WordW-1:0] RegReqAddr = WordW'(12'h014 >> 2);
-  localparam logic [WordW-1:0] RegReqPush = WordW'(12'h018 >> 2);
-  localparam logic [WordW-1:0] RegReqTag = WordW'(12'h01c >> 2);
-  localparam logic [WordW-1:0] RegPushErr = WordW'(12'h020 >> 2);
-  localparam logic [WordW-1:0] RegRingBase = WordW'(12'h024 >> 2);
-  localparam logic [WordW-1:0] RegRingLog = WordW'(12'h028 >> 2);
-  localparam logic [WordW-1:0] RegRingWr = WordW'(12'h02c >> 2);
-  localparam logic [WordW-1:0] RegRingRd = WordW'(12'h030 >> 2);
-  localparam logic [WordW-1:0] RegTabAddr = WordW'(12'h034 >> 2);
-  localparam logic [WordW-1:0] RegTabData = WordW'(12'h038 >> 2);
-  localparam logic [WordW-1:0] RegIqcCtrl = WordW'(12'h040 >> 2);
-  localparam logic [WordW-1:0] RegIqcStatus = WordW'(12'h044 >> 2);
-  localparam logic [WordW-1:0] RegIqcReject0 = WordW'(12'h048 >> 2);
-  localparam logic [WordW-1:0] RegIqcReject1 = WordW'(12'h04c >> 2);
-  localparam logic [WordW-1:0] RegIqcCoefSel = WordW'(12'h050 >> 2);
-  localparam logic [WordW-1:0] RegIqcCiq = WordW'(12'h054 >> 2);
-  localparam logic [WordW-1:0] RegIqcCqq = WordW'(12'h058 >> 2);
-  localparam logic [WordW-1:0] RegIqcDc = WordW'(12'h05c >> 2);
-  localparam logic [WordW-1:0] RegIqcDiscards = WordW'(12'h060 >> 2);
-  localparam logic [WordW-1:0] RegIqcSeqErrors = WordW'(12'h064 >> 2);
-  localparam logic [WordW-1:0] RegIqcWindows = WordW'(12'h068 >> 2);
-  localparam logic [WordW-1:0] RegIqcSwaps = WordW'(12'h06c >> 2);
+  localparam int unsigned WORD_W = HK_APB_ADDR_W - 2;
+  localparam logic [WORD_W-1:0] REG_ID = WORD_W'(12'h000 >> 2);
+  localparam logic [WORD_W-1:0] REG_CTRL = WORD_W'(12'h004 >> 2);
+  localparam logic [WORD_W-1:0] REG_STATUS = WORD_W'(12'h008 >> 2);
+  localparam logic [WORD_W-1:0] REG_IRQ_STATUS = WORD_W'(12'h00c >> 2);
+  localparam logic [WORD_W-1:0] REG_IRQ_ENABLE = WORD_W'(12'h010 >> 2);
+  localparam logic [WORD_W-1:0] REG_REQ_ADDR = WORD_W'(12'h014 >> 2);
+  localparam logic [WORD_W-1:0] REG_REQ_PUSH = WORD_W'(12'h018 >> 2);
+  localparam logic [WORD_W-1:0] REG_REQ_TAG = WORD_W'(12'h01c >> 2);
+  localparam logic [WORD_W-1:0] REG_PUSH_ERR = WORD_W'(12'h020 >> 2);
+  localparam logic [WORD_W-1:0] REG_RING_BASE = WORD_W'(12'h024 >> 2);
+  localparam logic [WORD_W-1:0] REG_RING_LOG = WORD_W'(12'h028 >> 2);
+  localparam logic [WORD_W-1:0] REG_RING_WR = WORD_W'(12'h02c >> 2);
+  localparam logic [WORD_W-1:0] REG_RING_RD = WORD_W'(12'h030 >> 2);
+  localparam logic [WORD_W-1:0] REG_TAB_ADDR = WORD_W'(12'h034 >> 2);
+  localparam logic [WORD_W-1:0] REG_TAB_DATA = WORD_W'(12'h038 >> 2);
+  localparam logic [WORD_W-1:0] REG_IQC_CTRL = WORD_W'(12'h040 >> 2);
+  localparam logic [WORD_W-1:0] REG_IQC_STATUS = WORD_W'(12'h044 >> 2);
+  localparam logic [WORD_W-1:0] REG_IQC_REJECT0 = WORD_W'(12'h048 >> 2);
+  localparam logic [WORD_W-1:0] REG_IQC_REJECT1 = WORD_W'(12'h04c >> 2);
+  localparam logic [WORD_W-1:0] REG_IQC_COEF_SEL = WORD_W'(12'h050 >> 2);
+  localparam logic [WORD_W-1:0] REG_IQC_CIQ = WORD_W'(12'h054 >> 2);
+  localparam logic [WORD_W-1:0] REG_IQC_CQQ = WORD_W'(12'h058 >> 2);
+  localparam logic [WORD_W-1:0] REG_IQC_DC = WORD_W'(12'h05c >> 2);
+  localparam logic [WORD_W-1:0] REG_IQC_DISCARDS = WORD_W'(12'h060 >> 2);
+  localparam logic [WORD_W-1:0] REG_IQC_SEQ_ERRORS = WORD_W'(12'h064 >> 2);
+  localparam logic [WORD_W-1:0] REG_IQC_WINDOWS = WORD_W'(12'h068 >> 2);
+  localparam logic [WORD_W-1:0] REG_IQC_SWAPS = WORD_W'(12'h06c >> 2);
 
-  localparam logic [31:0] BlockId = 32'h484b_0100;
-  localparam int unsigned IrqBits = 10;
-  localparam int unsigned RingBaseLsb = $clog2(HK_RECORD_BYTES);
-  localparam int unsigned AlignW = $clog2(HK_ROW_ALIGN);
-  localparam int unsigned FlightW = 8;
-  localparam int unsigned TabSelBit = 16;
-  localparam logic [HK_WLOG_W-1:0] WlogReset = HK_WLOG_W'(HK_WLOG_MIN);
+  localparam logic [31:0] BLOCK_ID = 32'h484b_0100;
+  localparam int unsigned IRQ_BITS = 10;
+  localparam int unsigned RING_BASE_LSB = $clog2(HK_RECORD_BYTES);
+  localparam int unsigned ALIGN_W = $clog2(HK_ROW_ALIGN);
+  localparam int unsigned FLIGHT_W = 8;
+  localparam int unsigned TAB_SEL_BIT = 16;
+  localparam logic [HK_WLOG_W-1:0] WLOG_RESET = HK_WLOG_W'(HK_WLOG_MIN);
 
   // interrupt status bits
-  localparam int unsigned IrqDone = 0;
-  localparam int unsigned IrqPushErr = 1;
-  localparam int unsigned IrqWriteErr = 2;
-  localparam int unsigned IrqReqFlagged = 3;
-  localparam int unsigned IrqIqcSeq = 4;
-  localparam int unsigned IrqIqcSolved = 5;
-  localparam int unsigned IrqIqcReject = 6;
-  localparam int unsigned IrqIqcOverrun = 7;
-  localparam int unsigned IrqIqcSwap = 8;
-  localparam int unsigned IrqIqcDiscard = 9;
+  localparam int unsigned IRQ_DONE = 0;
+  localparam int unsigned IRQ_PUSH_ERR = 1;
+  localparam int unsigned IRQ_WRITE_ERR = 2;
+  localparam int unsigned IRQ_REQ_FLAGGED = 3;
+  localparam int unsigned IRQ_IQC_SEQ = 4;
+  localparam int unsigned IRQ_IQC_SOLVED = 5;
+  localparam int unsigned IRQ_IQC_REJECT = 6;
+  localparam int unsigned IRQ_IQC_OVERRUN = 7;
+  localparam int unsigned IRQ_IQC_SWAP = 8;
+  localparam int unsigned IRQ_IQC_DISCARD = 9;
 
   // push refusal causes
-  localparam int unsigned CauseFull = 0;
-  localparam int unsigned CauseMisaligned = 1;
-  localparam int unsigned CauseNoAddr = 2;
-  localparam int unsigned CauseDisabled = 3;
+  localparam int unsigned CAUSE_FULL = 0;
+  localparam int unsigned CAUSE_MISALIGNED = 1;
+  localparam int unsigned CAUSE_NO_ADDR = 2;
+  localparam int unsigned CAUSE_DISABLED = 3;
 
   // table window wait states
-  localparam logic [1:0] TabWaits = 2'd2;
+  localparam logic [1:0] TAB_WAITS = 2'd2;
 
   // ---------------------------------------------------------------------------
   // STATE
   // ---------------------------------------------------------------------------
-  logic                               queue_en_q;
-  logic     [            IrqBits-1:0] irq_status_q;
-  logic     [            IrqBits-1:0] irq_enable_q;
-  logic     [          HK_ADDR_W-1:0] req_addr_q;
-  logic                               staged_q;
-  logic     [           HK_TAG_W-1:0] tag_q;
-  logic     [                    3:0] push_err_q;
-  logic     [HK_ADDR_W-1:RingBaseLsb] ring_base_q;
-  logic     [                    3:0] ring_log_q;
-  logic     [                   15:0] ring_rd_q;
-  logic     [      HK_TAB_ADDR_W-1:0] tab_index_q;
-  tab_sel_e                           tab_sel_q;
-  logic                               correct_en_q;
-  logic                               estimate_en_q;
-  logic     [          HK_WLOG_W-1:0] wlog_q;
-  logic     [          HK_CHAN_W-1:0] coef_sel_q;
-  logic     [                   31:0] discards_q;
-  logic     [                   31:0] seq_errors_q;
-  logic     [                   31:0] windows_q;
-  logic     [                   31:0] swaps_q;
-  logic     [            FlightW-1:0] in_flight_q;
-  logic                               irq_q;
+  logic                                 queue_en_q;
+  logic     [             IRQ_BITS-1:0] irq_status_q;
+  logic     [             IRQ_BITS-1:0] irq_enable_q;
+  logic     [            HK_ADDR_W-1:0] req_addr_q;
+  logic                                 staged_q;
+  logic     [             HK_TAG_W-1:0] tag_q;
+  logic     [                      3:0] push_err_q;
+  logic     [HK_ADDR_W-1:RING_BASE_LSB] ring_base_q;
+  logic     [                      3:0] ring_log_q;
+  logic     [                     15:0] ring_rd_q;
+  logic     [        HK_TAB_ADDR_W-1:0] tab_index_q;
+  tab_sel_e                             tab_sel_q;
+  logic                                 correct_en_q;
+  logic                                 estimate_en_q;
+  logic     [            HK_WLOG_W-1:0] wlog_q;
+  logic     [            HK_CHAN_W-1:0] coef_sel_q;
+  logic     [                     31:0] discards_q;
+  logic     [                     31:0] seq_errors_q;
+  logic     [                     31:0] windows_q;
+  logic     [                     31:0] swaps_q;
+  logic     [             FLIGHT_W-1:0] in_flight_q;
+  logic                                 irq_q;
 
   // ---------------------------------------------------------------------------
   // APB TRANSFER
@@ -138,30 +138,30 @@ module hk_ctl_regs
   // are registered at the end of the setup phase, so no port input reaches a
   // port output. An access phase whose setup phase fell in reset is decided
   // in its first cycle instead and takes one wait state.
-  logic     [              WordW-1:0] word;
-  logic                               take;
-  logic                               complete;
-  logic                               strobes_ok;
-  logic                               is_tab;
-  logic                               write_ok;
-  logic                               mapped;
-  logic                               read_only;
-  logic                               reg_error;
-  logic     [                   31:0] read_data;
-  logic                               busy;
-  logic                               xfer_q;
-  logic                               ready_q;
-  logic                               slverr_q;
-  logic     [                   31:0] rdata_q;
-  logic                               tab_read_q;
-  logic     [                    1:0] tab_wait_q;
-  tab_req_t                           tab_q;
+  logic     [               WORD_W-1:0] word;
+  logic                                 take;
+  logic                                 complete;
+  logic                                 strobes_ok;
+  logic                                 is_tab;
+  logic                                 write_ok;
+  logic                                 mapped;
+  logic                                 read_only;
+  logic                                 reg_error;
+  logic     [                     31:0] read_data;
+  logic                                 busy;
+  logic                                 xfer_q;
+  logic                                 ready_q;
+  logic                                 slverr_q;
+  logic     [                     31:0] rdata_q;
+  logic                                 tab_read_q;
+  logic     [                      1:0] tab_wait_q;
+  tab_req_t                             tab_q;
 
   assign word       = paddr_i[HK_APB_ADDR_W-1:2];
   assign take       = psel_i && !xfer_q;
   assign complete   = psel_i && penable_i && ready_q;
   assign strobes_ok = pstrb_i == 4'hf;
-  assign is_tab     = word == RegTabData;
+  assign is_tab     = word == REG_TAB_DATA;
   assign busy       = (queue_count_i != '0) || (in_flight_q != '0);
 
   // ---------------------------------------------------------------------------
@@ -171,11 +171,11 @@ module hk_ctl_regs
   logic [3:0] push_causes;
   logic       push_refused;
 
-  assign push_write = take && pwrite_i && strobes_ok && (word == RegReqPush);
-  assign push_causes[CauseFull] = queue_count_i >= HK_QUEUE_W'(HK_QUEUE_DEPTH);
-  assign push_causes[CauseMisaligned] = req_addr_q[AlignW-1:0] != '0;
-  assign push_causes[CauseNoAddr] = !staged_q;
-  assign push_causes[CauseDisabled] = !queue_en_q;
+  assign push_write = take && pwrite_i && strobes_ok && (word == REG_REQ_PUSH);
+  assign push_causes[CAUSE_FULL] = queue_count_i >= HK_QUEUE_W'(HK_QUEUE_DEPTH);
+  assign push_causes[CAUSE_MISALIGNED] = req_addr_q[ALIGN_W-1:0] != '0;
+  assign push_causes[CAUSE_NO_ADDR] = !staged_q;
+  assign push_causes[CAUSE_DISABLED] = !queue_en_q;
   assign push_refused = push_write && (push_causes != '0);
 
   // ---------------------------------------------------------------------------
@@ -208,78 +208,78 @@ module hk_ctl_regs
     read_only = 1'b0;
     read_data = '0;
     case (word)
-      RegId: begin
-        read_data = BlockId;
+      REG_ID: begin
+        read_data = BLOCK_ID;
         read_only = 1'b1;
       end
-      RegCtrl: read_data = {31'h0, queue_en_q};
-      RegStatus: begin
+      REG_CTRL: read_data = {31'h0, queue_en_q};
+      REG_STATUS: begin
         read_data = {15'h0, staged_q, in_flight_q, 8'(queue_count_i)};
         read_only = 1'b1;
       end
-      RegIrqStatus: read_data = 32'(irq_status_q);
-      RegIrqEnable: read_data = 32'(irq_enable_q);
-      RegReqAddr: read_data = req_addr_q;
-      RegReqPush: read_data = '0;
-      RegReqTag: begin
+      REG_IRQ_STATUS: read_data = 32'(irq_status_q);
+      REG_IRQ_ENABLE: read_data = 32'(irq_enable_q);
+      REG_REQ_ADDR: read_data = req_addr_q;
+      REG_REQ_PUSH: read_data = '0;
+      REG_REQ_TAG: begin
         read_data = 32'(tag_q);
         read_only = 1'b1;
       end
-      RegPushErr: begin
+      REG_PUSH_ERR: begin
         read_data = 32'(push_err_q);
         read_only = 1'b1;
       end
-      RegRingBase: read_data = {ring_base_q, RingBaseLsb'(0)};
-      RegRingLog: read_data = 32'(ring_log_q);
-      RegRingWr: begin
+      REG_RING_BASE: read_data = {ring_base_q, RING_BASE_LSB'(0)};
+      REG_RING_LOG: read_data = 32'(ring_log_q);
+      REG_RING_WR: begin
         read_data = 32'(ring_wr_i);
         read_only = 1'b1;
       end
-      RegRingRd: read_data = 32'(ring_rd_q);
-      RegTabAddr: begin
+      REG_RING_RD: read_data = 32'(ring_rd_q);
+      REG_TAB_ADDR: begin
         read_data = 32'(tab_index_q);
-        read_data[TabSelBit] = tab_sel_q;
+        read_data[TAB_SEL_BIT] = tab_sel_q;
       end
-      RegTabData: read_data = '0;
-      RegIqcCtrl: read_data = {19'h0, wlog_q, 6'h0, estimate_en_q, correct_en_q};
-      RegIqcStatus: begin
+      REG_TAB_DATA: read_data = '0;
+      REG_IQC_CTRL: read_data = {19'h0, wlog_q, 6'h0, estimate_en_q, correct_en_q};
+      REG_IQC_STATUS: begin
         read_data = {30'h0, iqc_solve_busy_i, iqc_pending_i};
         read_only = 1'b1;
       end
-      RegIqcReject0: begin
+      REG_IQC_REJECT0: begin
         read_data = reject_word[0];
         read_only = 1'b1;
       end
-      RegIqcReject1: begin
+      REG_IQC_REJECT1: begin
         read_data = reject_word[1];
         read_only = 1'b1;
       end
-      RegIqcCoefSel: read_data = 32'(coef_sel_q);
-      RegIqcCiq: begin
+      REG_IQC_COEF_SEL: read_data = 32'(coef_sel_q);
+      REG_IQC_CIQ: begin
         read_data = {{(32 - HK_COEF_W) {iqc_coef_i.c_iq[HK_COEF_W-1]}}, iqc_coef_i.c_iq};
         read_only = 1'b1;
       end
-      RegIqcCqq: begin
+      REG_IQC_CQQ: begin
         read_data = {{(32 - HK_COEF_W) {iqc_coef_i.c_qq[HK_COEF_W-1]}}, iqc_coef_i.c_qq};
         read_only = 1'b1;
       end
-      RegIqcDc: begin
+      REG_IQC_DC: begin
         read_data = {iqc_coef_i.dc_q, iqc_coef_i.dc_i};
         read_only = 1'b1;
       end
-      RegIqcDiscards: begin
+      REG_IQC_DISCARDS: begin
         read_data = discards_q;
         read_only = 1'b1;
       end
-      RegIqcSeqErrors: begin
+      REG_IQC_SEQ_ERRORS: begin
         read_data = seq_errors_q;
         read_only = 1'b1;
       end
-      RegIqcWindows: begin
+      REG_IQC_WINDOWS: begin
         read_data = windows_q;
         read_only = 1'b1;
       end
-      RegIqcSwaps: begin
+      REG_IQC_SWAPS: begin
         read_data = swaps_q;
         read_only = 1'b1;
       end
@@ -292,7 +292,7 @@ module hk_ctl_regs
 
   assign wlog_ok = (pwdata_i[12:8] >= HK_WLOG_W'(HK_WLOG_MIN)) &&
       (pwdata_i[12:8] <= HK_WLOG_W'(HK_WLOG_MAX));
-  assign ring_locked = busy && ((word == RegRingBase) || (word == RegRingLog));
+  assign ring_locked = busy && ((word == REG_RING_BASE) || (word == REG_RING_LOG));
 
   always_comb begin
     reg_error = !mapped;
@@ -300,7 +300,7 @@ module hk_ctl_regs
       if (!strobes_ok || read_only || ring_locked || push_refused) begin
         reg_error = 1'b1;
       end
-      if ((word == RegIqcCtrl) && !wlog_ok) begin
+      if ((word == REG_IQC_CTRL) && !wlog_ok) begin
         reg_error = 1'b1;
       end
     end
@@ -332,7 +332,7 @@ module hk_ctl_regs
       if (take) begin
         xfer_q <= 1'b1;
         if (is_tab) begin
-          tab_wait_q <= TabWaits;
+          tab_wait_q <= TAB_WAITS;
           slverr_q <= tab_err;
           rdata_q <= '0;
           tab_read_q <= !pwrite_i && !tab_err;
@@ -368,13 +368,13 @@ module hk_ctl_regs
   // A decided write, push or refusal lands one cycle later, so that the APB
   // decode does not reach the load enables of every register. The next
   // transfer is decided two cycles later at the earliest and sees it.
-  logic                  wr_q;
-  logic      [WordW-1:0] wr_word_q;
-  logic      [     31:0] wr_data_q;
-  logic                  push_q;
-  req_desc_t             push_desc_q;
-  logic                  refused_q;
-  logic      [      3:0] causes_q;
+  logic                   wr_q;
+  logic      [WORD_W-1:0] wr_word_q;
+  logic      [      31:0] wr_data_q;
+  logic                   push_q;
+  req_desc_t              push_desc_q;
+  logic                   refused_q;
+  logic      [       3:0] causes_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -427,31 +427,31 @@ module hk_ctl_regs
       tab_sel_q     <= TAB_CAL;
       correct_en_q  <= 1'b0;
       estimate_en_q <= 1'b0;
-      wlog_q        <= WlogReset;
+      wlog_q        <= WLOG_RESET;
       coef_sel_q    <= '0;
     end else begin
       if (wr_q) begin
         case (wr_word_q)
-          RegCtrl:       queue_en_q <= wr_data_q[0];
-          RegIrqEnable:  irq_enable_q <= wr_data_q[IrqBits-1:0];
-          RegReqAddr: begin
+          REG_CTRL:         queue_en_q <= wr_data_q[0];
+          REG_IRQ_ENABLE:   irq_enable_q <= wr_data_q[IRQ_BITS-1:0];
+          REG_REQ_ADDR: begin
             req_addr_q <= wr_data_q;
             staged_q   <= 1'b1;
           end
-          RegRingBase:   ring_base_q <= wr_data_q[HK_ADDR_W-1:RingBaseLsb];
-          RegRingLog:    ring_log_q <= wr_data_q[3:0];
-          RegRingRd:     ring_rd_q <= wr_data_q[15:0];
-          RegTabAddr: begin
+          REG_RING_BASE:    ring_base_q <= wr_data_q[HK_ADDR_W-1:RING_BASE_LSB];
+          REG_RING_LOG:     ring_log_q <= wr_data_q[3:0];
+          REG_RING_RD:      ring_rd_q <= wr_data_q[15:0];
+          REG_TAB_ADDR: begin
             tab_index_q <= wr_data_q[HK_TAB_ADDR_W-1:0];
-            tab_sel_q   <= tab_sel_e'(wr_data_q[TabSelBit]);
+            tab_sel_q   <= tab_sel_e'(wr_data_q[TAB_SEL_BIT]);
           end
-          RegIqcCtrl: begin
+          REG_IQC_CTRL: begin
             correct_en_q  <= wr_data_q[0];
             estimate_en_q <= wr_data_q[1];
             wlog_q        <= wr_data_q[12:8];
           end
-          RegIqcCoefSel: coef_sel_q <= wr_data_q[HK_CHAN_W-1:0];
-          default:       ;
+          REG_IQC_COEF_SEL: coef_sel_q <= wr_data_q[HK_CHAN_W-1:0];
+          default:          ;
         endcase
       end
       if (push_q) begin
@@ -474,7 +474,7 @@ module hk_ctl_regs
     if (!rst_ni) begin
       in_flight_q <= '0;
     end else begin
-      in_flight_q <= in_flight_q + FlightW'(pop_i) - FlightW'(done_i);
+      in_flight_q <= in_flight_q + FLIGHT_W'(pop_i) - FLIGHT_W'(done_i);
     end
   end
 
@@ -483,22 +483,22 @@ module hk_ctl_regs
   // ---------------------------------------------------------------------------
   // An event selects the incremented count rather than entering its carry
   // chain.
-  logic [IrqBits-1:0] irq_event;
-  logic [IrqBits-1:0] irq_clear;
+  logic [IRQ_BITS-1:0] irq_event;
+  logic [IRQ_BITS-1:0] irq_clear;
 
-  assign irq_event[IrqDone] = done_i;
-  assign irq_event[IrqPushErr] = refused_q;
-  assign irq_event[IrqWriteErr] = write_error_i;
-  assign irq_event[IrqReqFlagged] = flagged_i;
-  assign irq_event[IrqIqcSeq] = iqc_evt_i.seq_error;
-  assign irq_event[IrqIqcSolved] = iqc_evt_i.solved;
-  assign irq_event[IrqIqcReject] = iqc_evt_i.rejected;
-  assign irq_event[IrqIqcOverrun] = iqc_evt_i.overrun;
-  assign irq_event[IrqIqcSwap] = iqc_evt_i.swapped;
-  assign irq_event[IrqIqcDiscard] = iqc_evt_i.discard;
+  assign irq_event[IRQ_DONE] = done_i;
+  assign irq_event[IRQ_PUSH_ERR] = refused_q;
+  assign irq_event[IRQ_WRITE_ERR] = write_error_i;
+  assign irq_event[IRQ_REQ_FLAGGED] = flagged_i;
+  assign irq_event[IRQ_IQC_SEQ] = iqc_evt_i.seq_error;
+  assign irq_event[IRQ_IQC_SOLVED] = iqc_evt_i.solved;
+  assign irq_event[IRQ_IQC_REJECT] = iqc_evt_i.rejected;
+  assign irq_event[IRQ_IQC_OVERRUN] = iqc_evt_i.overrun;
+  assign irq_event[IRQ_IQC_SWAP] = iqc_evt_i.swapped;
+  assign irq_event[IRQ_IQC_DISCARD] = iqc_evt_i.discard;
 
   // an event in the cycle of the clearing write wins
-  assign irq_clear = (wr_q && (wr_word_q == RegIrqStatus)) ? wr_data_q[IrqBits-1:0] : '0;
+  assign irq_clear = (wr_q && (wr_word_q == REG_IRQ_STATUS)) ? wr_data_q[IRQ_BITS-1:0] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -530,7 +530,7 @@ module hk_ctl_regs
   // OUTPUTS
   // ---------------------------------------------------------------------------
   assign irq_o          = irq_q;
-  assign ring_base_o    = {ring_base_q, RingBaseLsb'(0)};
+  assign ring_base_o    = {ring_base_q, RING_BASE_LSB'(0)};
   assign ring_log_o     = ring_log_q;
   assign ring_rd_o      = ring_rd_q;
   assign iqc_coef_sel_o = coef_sel_q;
@@ -539,20 +539,20 @@ module hk_ctl_regs
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  `HK_ASSERT(a_apb_setup_to_access, psel_i && !penable_i |=> psel_i && penable_i)
-  `HK_ASSERT(a_apb_stable, psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable
-                           (paddr_i) && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i))
-  `HK_ASSERT(a_apb_enable_after_ready, complete |=> !penable_i)
-  `HK_ASSERT(a_register_no_wait, take && !is_tab && !penable_i |=> pready_o)
-  `HK_ASSERT(a_tab_two_wait_states,
+  `HK_ASSERT(ApbSetupToAccess, psel_i && !penable_i |=> psel_i && penable_i)
+  `HK_ASSERT(ApbStable, psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable
+                        (paddr_i) && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i))
+  `HK_ASSERT(ApbEnableAfterReady, complete |=> !penable_i)
+  `HK_ASSERT(RegisterNoWait, take && !is_tab && !penable_i |=> pready_o)
+  `HK_ASSERT(TabTwoWaitStates,
              take && is_tab && !penable_i |=> !pready_o ##1 !pready_o ##1 pready_o)
-  `HK_ASSERT(a_response_once, pready_o |-> xfer_q)
-  `HK_ASSERT(a_tab_never_busy, tab_o.valid |-> !busy)
-  `HK_ASSERT(a_tab_in_range,
+  `HK_ASSERT(ResponseOnce, pready_o |-> xfer_q)
+  `HK_ASSERT(TabNeverBusy, tab_o.valid |-> !busy)
+  `HK_ASSERT(TabInRange,
              tab_o.valid && (tab_o.sel == TAB_CAL) |-> tab_o.addr < HK_TAB_ADDR_W'(HK_ROW_LEN))
-  `HK_ASSERT(a_push_needs_room, push_o |-> queue_count_i < HK_QUEUE_W'(HK_QUEUE_DEPTH))
-  `HK_ASSERT(a_flight_no_underflow, done_i |-> in_flight_q != '0 || pop_i)
-  `HK_ASSERT(a_flight_no_overflow, pop_i |-> in_flight_q != '1)
-  `HK_ASSERT(a_irq_follows_status, irq_o == $past(|(irq_status_q & irq_enable_q)))
+  `HK_ASSERT(PushNeedsRoom, push_o |-> queue_count_i < HK_QUEUE_W'(HK_QUEUE_DEPTH))
+  `HK_ASSERT(FlightNoUnderflow, done_i |-> in_flight_q != '0 || pop_i)
+  `HK_ASSERT(FlightNoOverflow, pop_i |-> in_flight_q != '1)
+  `HK_ASSERT(IrqFollowsStatus, irq_o == $past(|(irq_status_q & irq_enable_q)))
 
 endmodule

@@ -35,22 +35,22 @@ module hk_iqc
 
   `include "hk_assert.svh"
 
-  localparam int unsigned OffsetW = HK_SAMPLE_W + 1;  // exact x - dc
-  localparam int unsigned ProductW = HK_COEF_W + OffsetW;
-  localparam int unsigned AccumW = ProductW + 1;
-  localparam int unsigned ScaledW = AccumW - HK_COEF_FRAC;
-  localparam logic signed [AccumW-1:0] RoundHalf = AccumW'(1) << (HK_COEF_FRAC - 1);
-  localparam logic [HK_SAMPLE_W-1:0] SampleMax = {1'b0, {(HK_SAMPLE_W - 1) {1'b1}}};
-  localparam logic [HK_SAMPLE_W-1:0] SampleMin = {1'b1, {(HK_SAMPLE_W - 1) {1'b0}}};
+  localparam int unsigned OFFSET_W = HK_SAMPLE_W + 1;  // exact x - dc
+  localparam int unsigned PRODUCT_W = HK_COEF_W + OFFSET_W;
+  localparam int unsigned ACCUM_W = PRODUCT_W + 1;
+  localparam int unsigned SCALED_W = ACCUM_W - HK_COEF_FRAC;
+  localparam logic signed [ACCUM_W-1:0] ROUND_HALF = ACCUM_W'(1) << (HK_COEF_FRAC - 1);
+  localparam logic [HK_SAMPLE_W-1:0] SAMPLE_MAX = {1'b0, {(HK_SAMPLE_W - 1) {1'b1}}};
+  localparam logic [HK_SAMPLE_W-1:0] SAMPLE_MIN = {1'b1, {(HK_SAMPLE_W - 1) {1'b0}}};
 
   // clamp to the 16-bit sample range
-  function automatic logic [HK_SAMPLE_W-1:0] saturate(input logic signed [ScaledW-1:0] value);
-    logic [ScaledW-HK_SAMPLE_W:0] upper;
-    upper = value[ScaledW-1:HK_SAMPLE_W-1];
+  function automatic logic [HK_SAMPLE_W-1:0] saturate(input logic signed [SCALED_W-1:0] value);
+    logic [SCALED_W-HK_SAMPLE_W:0] upper;
+    upper = value[SCALED_W-1:HK_SAMPLE_W-1];
     if (upper == '0 || upper == '1) begin
       return value[HK_SAMPLE_W-1:0];
     end
-    return value[ScaledW-1] ? SampleMin : SampleMax;
+    return value[SCALED_W-1] ? SAMPLE_MIN : SAMPLE_MAX;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -213,8 +213,8 @@ module hk_iqc
   logic                        offset_valid_q;
   logic        [HK_CHAN_W-1:0] offset_channel_q;
   logic                        offset_chirp_q;
-  logic signed [  OffsetW-1:0] offset_i_q;
-  logic signed [  OffsetW-1:0] offset_q_q;
+  logic signed [ OFFSET_W-1:0] offset_i_q;
+  logic signed [ OFFSET_W-1:0] offset_q_q;
   logic signed [HK_COEF_W-1:0] offset_c_iq_q;
   logic signed [HK_COEF_W-1:0] offset_c_qq_q;
 
@@ -237,8 +237,8 @@ module hk_iqc
     if (ingest_valid_q) begin
       offset_channel_q <= ingest_channel_q;
       offset_chirp_q   <= ingest_chirp_q;
-      offset_i_q       <= OffsetW'(ingest_i_q) - OffsetW'(lookup.dc_i);
-      offset_q_q       <= OffsetW'(ingest_q_q) - OffsetW'(lookup.dc_q);
+      offset_i_q       <= OFFSET_W'(ingest_i_q) - OFFSET_W'(lookup.dc_i);
+      offset_q_q       <= OFFSET_W'(ingest_q_q) - OFFSET_W'(lookup.dc_q);
       offset_c_iq_q    <= lookup.c_iq;
       offset_c_qq_q    <= lookup.c_qq;
     end
@@ -250,9 +250,9 @@ module hk_iqc
   logic                        product_valid_q;
   logic        [HK_CHAN_W-1:0] product_channel_q;
   logic                        product_chirp_q;
-  logic signed [  OffsetW-1:0] product_i_q;
-  logic signed [ ProductW-1:0] product_iq_q;
-  logic signed [ ProductW-1:0] product_qq_q;
+  logic signed [ OFFSET_W-1:0] product_i_q;
+  logic signed [PRODUCT_W-1:0] product_iq_q;
+  logic signed [PRODUCT_W-1:0] product_qq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -277,7 +277,7 @@ module hk_iqc
   // ---------------------------------------------------------------------------
   // the fraction bits below 2^14 only carry into the kept part
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [        AccumW-1:0] q_accum;
+  logic signed [       ACCUM_W-1:0] q_accum;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [   HK_SAMPLE_W-1:0] y_i;
   logic        [   HK_SAMPLE_W-1:0] y_q;
@@ -289,9 +289,9 @@ module hk_iqc
   logic        [HK_AXIS_USER_W-1:0] out_user_q;
 
   // floor division by 2^14 is the arithmetic shift
-  assign q_accum = AccumW'(product_iq_q) + AccumW'(product_qq_q) + RoundHalf;
-  assign y_q = saturate($signed(q_accum[AccumW-1:HK_COEF_FRAC]));
-  assign y_i = saturate(ScaledW'(product_i_q));
+  assign q_accum = ACCUM_W'(product_iq_q) + ACCUM_W'(product_qq_q) + ROUND_HALF;
+  assign y_q = saturate($signed(q_accum[ACCUM_W-1:HK_COEF_FRAC]));
+  assign y_i = saturate(SCALED_W'(product_i_q));
 
   // a held beat blocks the new sample unless it leaves in this cycle
   assign out_free = !out_valid_q || m_axis_tready_i;
@@ -365,34 +365,34 @@ module hk_iqc
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  localparam int unsigned Latency = HK_IQC_LAT;
+  localparam int unsigned LATENCY = HK_IQC_LAT;
 
   logic swap_allowed;
 
   assign swap_allowed = ingest_valid_q && ingest_chirp_q && ingest_channel_q == '0;
 
   // stream handshake and fixed latency
-  `HK_ASSERT(a_stream_hold, !out_free |=> m_axis_tvalid_o && $stable({out_data_q, out_user_q}))
-  `HK_ASSERT(a_stream_latency, adc_valid_i ##(Latency-1) out_free |=> m_axis_tvalid_o)
-  `HK_ASSERT(a_stream_user, adc_valid_i ##(Latency-1) out_free |=> out_user_q == $past(adc_user,
-                                                                                       Latency))
-  `HK_ASSERT(a_stream_discard, adc_valid_i ##(Latency-1) !out_free |=> evt_o.discard)
-  `HK_ASSERT(a_stream_no_extra, !adc_valid_i ##(Latency-1) out_free |=> !m_axis_tvalid_o)
+  `HK_ASSERT(StreamHold, !out_free |=> m_axis_tvalid_o && $stable({out_data_q, out_user_q}))
+  `HK_ASSERT(StreamLatency, adc_valid_i ##(LATENCY-1) out_free |=> m_axis_tvalid_o)
+  `HK_ASSERT(StreamUser, adc_valid_i ##(LATENCY-1) out_free |=> out_user_q == $past(adc_user,
+                                                                                    LATENCY))
+  `HK_ASSERT(StreamDiscard, adc_valid_i ##(LATENCY-1) !out_free |=> evt_o.discard)
+  `HK_ASSERT(StreamNoExtra, !adc_valid_i ##(LATENCY-1) out_free |=> !m_axis_tvalid_o)
 
   // coefficient swap only at a chirp-marked channel 0 sample
-  `HK_ASSERT(a_chirp_channel_zero, chirp_start |-> ingest_channel_q == '0)
-  `HK_ASSERT(a_swap_only_at_chirp, !swap_allowed |=> $stable(active_q))
-  `HK_PROVE(p_swap_only_at_chirp, active_d == active_q || swap_allowed)
-  `HK_ASSERT(a_swap_takes_pending, swap |=> evt_o.swapped && (!pending_q || $past(solve_done_i)))
+  `HK_ASSERT(ChirpChannelZero, chirp_start |-> ingest_channel_q == '0)
+  `HK_ASSERT(SwapOnlyAtChirp, !swap_allowed |=> $stable(active_q))
+  `HK_PROVE(ActiveSetOnlyAtChirp, active_d == active_q || swap_allowed)
+  `HK_ASSERT(SwapTakesPending, swap |=> evt_o.swapped && (!pending_q || $past(solve_done_i)))
 
   // solver returns every channel before it is done
-  `HK_ASSERT(a_solve_all_channels, solve_done_i |-> collect_seen_d == '1)
-  `HK_ASSERT(a_solve_valid_busy, solve_valid_i |-> solve_busy_i)
+  `HK_ASSERT(SolveAllChannels, solve_done_i |-> collect_seen_d == '1)
+  `HK_ASSERT(SolveValidBusy, solve_valid_i |-> solve_busy_i)
 
-  `HK_COVER(c_swap, swap)
-  `HK_COVER(c_overrun, solve_done_i && pending_q && !swap)
-  `HK_COVER(c_solve_at_swap, solve_done_i && swap)
-  `HK_COVER(c_discard, out_discard)
-  `HK_COVER(c_replace, product_valid_q && out_valid_q && m_axis_tready_i)
+  `HK_COVER(IqcSwap, swap)
+  `HK_COVER(IqcOverrun, solve_done_i && pending_q && !swap)
+  `HK_COVER(IqcSolveAtSwap, solve_done_i && swap)
+  `HK_COVER(IqcDiscard, out_discard)
+  `HK_COVER(IqcReplace, product_valid_q && out_valid_q && m_axis_tready_i)
 
 endmodule

@@ -22,9 +22,9 @@ module hk_iqc_moments
 
   `include "hk_assert.svh"
 
-  localparam int unsigned ProductW = 2 * HK_SAMPLE_W;
-  localparam int unsigned SumsW = $bits(iqc_sums_t);
-  localparam logic [HK_CHAN_W-1:0] LastChannel = HK_CHAN_W'(HK_CHANNELS - 1);
+  localparam int unsigned PRODUCT_W = 2 * HK_SAMPLE_W;
+  localparam int unsigned SUMS_W = $bits(iqc_sums_t);
+  localparam logic [HK_CHAN_W-1:0] LAST_CHANNEL = HK_CHAN_W'(HK_CHANNELS - 1);
 
   // ---------------------------------------------------------------------------
   // WINDOW CONTROL
@@ -50,7 +50,7 @@ module hk_iqc_moments
       (!window_active_q || sample_seq_error_i);
   assign window_continue = sample_valid_i && estimate_en_i && window_active_q &&
       !sample_seq_error_i;
-  assign frame_end = window_continue && sample_channel_i == LastChannel;
+  assign frame_end = window_continue && sample_channel_i == LAST_CHANNEL;
   assign window_end = frame_end && frames_left_q == '0;
 
   assign sample_take = window_start || window_continue;
@@ -137,12 +137,12 @@ module hk_iqc_moments
   logic        [  HK_CHAN_W-1:0] accum_channel_q;
   logic signed [HK_SAMPLE_W-1:0] accum_i_q;
   logic signed [HK_SAMPLE_W-1:0] accum_q_q;
-  logic signed [   ProductW-1:0] accum_ii_q;
-  logic signed [   ProductW-1:0] accum_qq_q;
-  logic signed [   ProductW-1:0] accum_iq_q;
+  logic signed [  PRODUCT_W-1:0] accum_ii_q;
+  logic signed [  PRODUCT_W-1:0] accum_qq_q;
+  logic signed [  PRODUCT_W-1:0] accum_iq_q;
   logic                          store_read;
   logic                          store_write;
-  logic        [      SumsW-1:0] store_rdata;
+  logic        [     SUMS_W-1:0] store_rdata;
   iqc_sums_t                     sums_old;
   iqc_sums_t                     sums_new;
 
@@ -188,7 +188,7 @@ module hk_iqc_moments
   assign store_write = accum_valid_q && !accum_last_q;
 
   hk_ram_1r1w #(
-      .WIDTH(SumsW),
+      .WIDTH(SUMS_W),
       .DEPTH(HK_CHANNELS)
   ) u_store (
       .clk_i  (clk_i),
@@ -198,7 +198,7 @@ module hk_iqc_moments
       .we_i   (store_write),
       .waddr_i(accum_channel_q),
       .wdata_i(sums_new),
-      .wmask_i({SumsW{1'b1}})
+      .wmask_i({SUMS_W{1'b1}})
   );
 
   // ---------------------------------------------------------------------------
@@ -236,12 +236,12 @@ module hk_iqc_moments
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  `HK_ASSERT(a_store_no_hazard, store_read && store_write |-> square_channel_q != accum_channel_q)
+  `HK_ASSERT(StoreNoHazard, store_read && store_write |-> square_channel_q != accum_channel_q)
   `HK_ASSERT(
-      a_wlog_legal,
+      WlogLegal,
       window_start |-> wlog_i >= HK_WLOG_W'(HK_WLOG_MIN) && wlog_i <= HK_WLOG_W'(HK_WLOG_MAX))
-  `HK_ASSERT(a_buffer_idle_solver, accum_valid_q && accum_last_q |-> !solve_busy_i)
-  `HK_ASSERT(a_window_end_solver_idle, window_end |-> !solve_busy_i)
-  `HK_ASSERT(a_end_in_last_frame, accum_end_q |-> accum_last_q && accum_channel_q == LastChannel)
+  `HK_ASSERT(BufferIdleSolver, accum_valid_q && accum_last_q |-> !solve_busy_i)
+  `HK_ASSERT(WindowEndSolverIdle, window_end |-> !solve_busy_i)
+  `HK_ASSERT(EndInLastFrame, accum_end_q |-> accum_last_q && accum_channel_q == LAST_CHANNEL)
 
 endmodule

@@ -23,28 +23,28 @@ module hk_sfu
 
   `include "hk_assert.svh"
 
-  localparam int unsigned TagW = 3;
-  localparam int unsigned TagChol = 0;
-  localparam int unsigned TagSpec = 1;
-  localparam int unsigned TagSolver = 2;
+  localparam int unsigned TAG_W = 3;
+  localparam int unsigned TAG_CHOL = 0;
+  localparam int unsigned TAG_SPEC = 1;
+  localparam int unsigned TAG_SOLVER = 2;
 
   // ---------------------------------------------------------------------------
   // ISSUE
   // ---------------------------------------------------------------------------
   // hk_chol, then hk_spec, then the solver in a cycle neither of them uses
-  logic               solver_req;
-  f32_t               solver_x;
-  logic               solver_grant;
-  logic               issue_valid;
-  logic    [TagW-1:0] issue_tag;
-  sfu_op_e            issue_op;
-  f32_t               issue_x;
+  logic                solver_req;
+  f32_t                solver_x;
+  logic                solver_grant;
+  logic                issue_valid;
+  logic    [TAG_W-1:0] issue_tag;
+  sfu_op_e             issue_op;
+  f32_t                issue_x;
 
   assign solver_grant = solver_req && !chol_req_i.valid && !spec_req_i.valid;
   assign issue_valid = chol_req_i.valid || spec_req_i.valid || solver_grant;
-  assign issue_tag[TagChol] = chol_req_i.valid;
-  assign issue_tag[TagSpec] = spec_req_i.valid && !chol_req_i.valid;
-  assign issue_tag[TagSolver] = solver_grant;
+  assign issue_tag[TAG_CHOL] = chol_req_i.valid;
+  assign issue_tag[TAG_SPEC] = spec_req_i.valid && !chol_req_i.valid;
+  assign issue_tag[TAG_SOLVER] = solver_grant;
 
   always_comb begin
     if (chol_req_i.valid) begin
@@ -62,11 +62,11 @@ module hk_sfu
   // ---------------------------------------------------------------------------
   // PIPELINE
   // ---------------------------------------------------------------------------
-  logic            res_valid;
-  logic [TagW-1:0] res_tag;
+  logic             res_valid;
+  logic [TAG_W-1:0] res_tag;
 
   hk_sfu_recip #(
-      .TAG_W  (TagW),
+      .TAG_W  (TAG_W),
       .LATENCY(HK_SFU_LAT)
   ) u_recip (
       .clk_i  (clk_i),
@@ -80,8 +80,8 @@ module hk_sfu
       .res_o  (res_o)
   );
 
-  assign chol_res_valid_o = res_tag[TagChol];
-  assign spec_res_valid_o = res_tag[TagSpec];
+  assign chol_res_valid_o = res_tag[TAG_CHOL];
+  assign spec_res_valid_o = res_tag[TAG_SPEC];
 
   // ---------------------------------------------------------------------------
   // SOLVER
@@ -100,7 +100,7 @@ module hk_sfu
       .rsqrt_req_o  (solver_req),
       .rsqrt_x_o    (solver_x),
       .rsqrt_grant_i(solver_grant),
-      .rsqrt_valid_i(res_tag[TagSolver]),
+      .rsqrt_valid_i(res_tag[TAG_SOLVER]),
       .rsqrt_res_i  (res_o)
   );
 
@@ -109,31 +109,31 @@ module hk_sfu
   // ---------------------------------------------------------------------------
   // $past over the latency costs a short shift register in simulation only
   /* verilator lint_off TICKCOUNT */
-  `HK_ASSERT(a_one_requester, !(chol_req_i.valid && spec_req_i.valid))
-  `HK_ASSERT(a_chol_latency, chol_req_i.valid |-> ##HK_SFU_LAT chol_res_valid_o)
-  `HK_ASSERT(a_spec_latency, spec_req_i.valid |-> ##HK_SFU_LAT spec_res_valid_o)
-  `HK_ASSERT(a_chol_result_issued, chol_res_valid_o |-> $past(chol_req_i.valid, HK_SFU_LAT))
-  `HK_ASSERT(a_spec_result_issued, spec_res_valid_o |-> $past(spec_req_i.valid, HK_SFU_LAT))
-  `HK_ASSERT(a_result_tagged, res_valid == (res_tag != '0) && $onehot0(res_tag))
+  `HK_ASSERT(OneRequester, !(chol_req_i.valid && spec_req_i.valid))
+  `HK_ASSERT(CholLatency, chol_req_i.valid |-> ##HK_SFU_LAT chol_res_valid_o)
+  `HK_ASSERT(SpecLatency, spec_req_i.valid |-> ##HK_SFU_LAT spec_res_valid_o)
+  `HK_ASSERT(CholResultIssued, chol_res_valid_o |-> $past(chol_req_i.valid, HK_SFU_LAT))
+  `HK_ASSERT(SpecResultIssued, spec_res_valid_o |-> $past(spec_req_i.valid, HK_SFU_LAT))
+  `HK_ASSERT(ResultTagged, res_valid == (res_tag != '0) && $onehot0(res_tag))
 
 `ifndef SYNTHESIS
   // Cycles since reset, saturating at the latency, so that the one-expression
   // form below never looks back past a reset.
-  localparam int unsigned SettleW = $clog2(HK_SFU_LAT + 1);
-  localparam logic [SettleW-1:0] Settled = SettleW'(HK_SFU_LAT);
-  logic [SettleW-1:0] settle_q;
+  localparam int unsigned SETTLE_W = $clog2(HK_SFU_LAT + 1);
+  localparam logic [SETTLE_W-1:0] SETTLED = SETTLE_W'(HK_SFU_LAT);
+  logic [SETTLE_W-1:0] settle_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settle_q <= '0;
-    end else if (settle_q != Settled) begin
-      settle_q <= settle_q + SettleW'(1'b1);
+    end else if (settle_q != SETTLED) begin
+      settle_q <= settle_q + SETTLE_W'(1'b1);
     end
   end
 
   // verilog_format: off
-  `HK_PROVE(p_fixed_latency,
-            settle_q != Settled ||
+  `HK_PROVE(FixedLatency,
+            settle_q != SETTLED ||
             (chol_res_valid_o == $past(chol_req_i.valid, HK_SFU_LAT) &&
              spec_res_valid_o == $past(spec_req_i.valid && !chol_req_i.valid, HK_SFU_LAT)))
   // verilog_format: on

@@ -13,10 +13,10 @@ module hk_sfu_mul #(
 
   `include "hk_assert.svh"
 
-  localparam int unsigned OperandW = 2 * LIMB_W;
-  localparam int unsigned PartialW = 2 * LIMB_W;
-  localparam int unsigned ProductW = 4 * LIMB_W;
-  localparam logic [1:0] LastPair = 2'd3;
+  localparam int unsigned OPERAND_W = 2 * LIMB_W;
+  localparam int unsigned PARTIAL_W = 2 * LIMB_W;
+  localparam int unsigned PRODUCT_W = 4 * LIMB_W;
+  localparam logic [1:0] LAST_PAIR = 2'd3;
 
   // ---------------------------------------------------------------------------
   // LIMB PAIRS
@@ -24,19 +24,19 @@ module hk_sfu_mul #(
   // Pair p multiplies limb p[1] of a by limb p[0] of b. The product of one
   // pair is registered and added one cycle later, so the adder and the
   // multiplier each get a whole cycle.
-  logic [  LIMB_W-1:0] a_limb;
-  logic [  LIMB_W-1:0] b_limb;
-  logic [ProductW-1:0] partial_aligned;
-  logic                busy_q;
-  logic [         1:0] pair_q;
-  logic [OperandW-1:0] a_q;
-  logic [OperandW-1:0] b_q;
-  logic                partial_valid_q;
-  logic                partial_last_q;
-  logic [         1:0] partial_offset_q;  // limbs
-  logic [PartialW-1:0] partial_q;
-  logic [ProductW-1:0] acc_q;
-  logic                done_q;
+  logic [   LIMB_W-1:0] a_limb;
+  logic [   LIMB_W-1:0] b_limb;
+  logic [PRODUCT_W-1:0] partial_aligned;
+  logic                 busy_q;
+  logic [          1:0] pair_q;
+  logic [OPERAND_W-1:0] a_q;
+  logic [OPERAND_W-1:0] b_q;
+  logic                 partial_valid_q;
+  logic                 partial_last_q;
+  logic [          1:0] partial_offset_q;  // limbs
+  logic [PARTIAL_W-1:0] partial_q;
+  logic [PRODUCT_W-1:0] acc_q;
+  logic                 done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -50,23 +50,23 @@ module hk_sfu_mul #(
         busy_q <= 1'b1;
         pair_q <= 2'd0;
       end else if (busy_q) begin
-        busy_q <= pair_q != LastPair;
+        busy_q <= pair_q != LAST_PAIR;
         pair_q <= pair_q + 2'd1;
       end
       partial_valid_q <= busy_q && !start_i;
-      partial_last_q  <= busy_q && !start_i && pair_q == LastPair;
+      partial_last_q  <= busy_q && !start_i && pair_q == LAST_PAIR;
       done_q          <= partial_valid_q && partial_last_q;
     end
   end
 
-  assign a_limb = pair_q[1] ? a_q[OperandW-1:LIMB_W] : a_q[LIMB_W-1:0];
-  assign b_limb = pair_q[0] ? b_q[OperandW-1:LIMB_W] : b_q[LIMB_W-1:0];
+  assign a_limb = pair_q[1] ? a_q[OPERAND_W-1:LIMB_W] : a_q[LIMB_W-1:0];
+  assign b_limb = pair_q[0] ? b_q[OPERAND_W-1:LIMB_W] : b_q[LIMB_W-1:0];
 
   always_comb begin
     case (partial_offset_q)
-      2'd0: partial_aligned = ProductW'(partial_q);
-      2'd1: partial_aligned = ProductW'(partial_q) << LIMB_W;
-      default: partial_aligned = ProductW'(partial_q) << (2 * LIMB_W);
+      2'd0: partial_aligned = PRODUCT_W'(partial_q);
+      2'd1: partial_aligned = PRODUCT_W'(partial_q) << LIMB_W;
+      default: partial_aligned = PRODUCT_W'(partial_q) << (2 * LIMB_W);
     endcase
   end
 
@@ -75,7 +75,7 @@ module hk_sfu_mul #(
       a_q <= a_i;
       b_q <= b_i;
     end
-    partial_q        <= PartialW'(a_limb) * PartialW'(b_limb);
+    partial_q        <= PARTIAL_W'(a_limb) * PARTIAL_W'(b_limb);
     partial_offset_q <= {1'b0, pair_q[1]} + {1'b0, pair_q[0]};
     if (start_i) begin
       acc_q <= '0;
@@ -90,7 +90,7 @@ module hk_sfu_mul #(
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  `HK_ASSERT(a_start_when_idle, start_i |-> !busy_q && !partial_valid_q)
-  `HK_ASSERT(a_done_after_start, start_i |-> ##6 done_o)
+  `HK_ASSERT(StartWhenIdle, start_i |-> !busy_q && !partial_valid_q)
+  `HK_ASSERT(DoneAfterStart, start_i |-> ##6 done_o)
 
 endmodule

@@ -17,12 +17,12 @@ module hk_sfu_round
 
   `include "hk_assert.svh"
 
-  localparam int unsigned StepW = 8;  // coarse normalization step
-  localparam int unsigned StickyW = MAG_W - 25;
-  localparam logic signed [EXP_W-1:0] TopExp = EXP_W'(MAG_W - 1 + 127);
-  localparam logic signed [EXP_W-1:0] StepExp = EXP_W'(StepW);
-  localparam logic signed [EXP_W-1:0] OneExp = EXP_W'(1);
-  localparam logic signed [EXP_W-1:0] MaxNormalExp = EXP_W'(254);
+  localparam int unsigned STEP_W = 8;  // coarse normalization step
+  localparam int unsigned STICKY_W = MAG_W - 25;
+  localparam logic signed [EXP_W-1:0] TOP_EXP = EXP_W'(MAG_W - 1 + 127);
+  localparam logic signed [EXP_W-1:0] STEP_EXP = EXP_W'(STEP_W);
+  localparam logic signed [EXP_W-1:0] ONE_EXP = EXP_W'(1);
+  localparam logic signed [EXP_W-1:0] MAX_NORMAL_EXP = EXP_W'(254);
 
   // ---------------------------------------------------------------------------
   // NORMALIZE AND PACK
@@ -48,7 +48,7 @@ module hk_sfu_round
 
   assign pack_mant   = mag_q[MAG_W-2-:23];
   assign pack_round  = mag_q[MAG_W-25];
-  assign pack_sticky = |mag_q[StickyW-1:0];
+  assign pack_sticky = |mag_q[STICKY_W-1:0];
   assign pack_bits   = {exp_q[7:0], pack_mant} + 31'(pack_round && (pack_sticky || pack_mant[0]));
 
   always_comb begin
@@ -64,7 +64,7 @@ module hk_sfu_round
           state_d = RND_NORMALIZE;
           sign_d  = sign_i;
           mag_d   = mag_i;
-          exp_d   = exp_i + TopExp;
+          exp_d   = exp_i + TOP_EXP;
         end
       end
       RND_NORMALIZE: begin
@@ -74,12 +74,12 @@ module hk_sfu_round
           res_d   = {sign_q, 31'h0};
         end else if (mag_q[MAG_W-1]) begin
           state_d = RND_PACK;
-        end else if (mag_q[MAG_W-1-:StepW] == '0) begin
-          mag_d = mag_q << StepW;
-          exp_d = exp_q - StepExp;
+        end else if (mag_q[MAG_W-1-:STEP_W] == '0) begin
+          mag_d = mag_q << STEP_W;
+          exp_d = exp_q - STEP_EXP;
         end else begin
           mag_d = mag_q << 1;
-          exp_d = exp_q - OneExp;
+          exp_d = exp_q - ONE_EXP;
         end
       end
       RND_PACK: begin
@@ -114,8 +114,8 @@ module hk_sfu_round
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  `HK_ASSERT(a_start_when_idle, start_i |-> state_q == RND_IDLE)
-  `HK_ASSERT(a_normal_result, state_q == RND_PACK |-> exp_q >= OneExp && exp_q <= MaxNormalExp)
-  `HK_ASSERT(a_no_overflow, state_q == RND_PACK |-> pack_bits[30:23] != 8'hff)
+  `HK_ASSERT(StartWhenIdle, start_i |-> state_q == RND_IDLE)
+  `HK_ASSERT(NormalResult, state_q == RND_PACK |-> exp_q >= ONE_EXP && exp_q <= MAX_NORMAL_EXP)
+  `HK_ASSERT(NoOverflow, state_q == RND_PACK |-> pack_bits[30:23] != 8'hff)
 
 endmodule

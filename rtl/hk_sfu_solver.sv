@@ -27,47 +27,47 @@ module hk_sfu_solver
   // WIDTHS
   // ---------------------------------------------------------------------------
   // N*S_II reaches 2^80 with W = 31, the largest value the port can carry.
-  localparam int unsigned WideW = 84;  // moments and centered moments
-  localparam int unsigned GainW = WideW + 2;
-  localparam int unsigned LimbW = 17;
-  localparam int unsigned OperandW = 2 * LimbW;
-  localparam int unsigned ProductW = 4 * LimbW;
-  localparam int unsigned SigW = 24;
-  localparam int unsigned SigProdW = 2 * SigW;
-  localparam int unsigned AlignW = SigProdW + 2;  // two guard bits below a product
-  localparam int unsigned DetW = AlignW + 1;
-  localparam int unsigned ExpW = 12;  // signed binary exponents
-  localparam int unsigned DcSumW = HK_SUM_W + 1;
-  localparam int unsigned FixedW = HK_COEF_W;
-  localparam int unsigned TruncW = SigW;
-  localparam int unsigned FixedShiftW = 5;
+  localparam int unsigned WIDE_W = 84;  // moments and centered moments
+  localparam int unsigned GAIN_W = WIDE_W + 2;
+  localparam int unsigned LIMB_W = 17;
+  localparam int unsigned OPERAND_W = 2 * LIMB_W;
+  localparam int unsigned PRODUCT_W = 4 * LIMB_W;
+  localparam int unsigned SIG_W = 24;
+  localparam int unsigned SIG_PROD_W = 2 * SIG_W;
+  localparam int unsigned ALIGN_W = SIG_PROD_W + 2;  // two guard bits below a product
+  localparam int unsigned DET_W = ALIGN_W + 1;
+  localparam int unsigned EXP_W = 12;  // signed binary exponents
+  localparam int unsigned DC_SUM_W = HK_SUM_W + 1;
+  localparam int unsigned FIXED_W = HK_COEF_W;
+  localparam int unsigned TRUNC_W = SIG_W;
+  localparam int unsigned FIXED_SHIFT_W = 5;
 
-  localparam logic [HK_CHAN_W-1:0] LastChannel = HK_CHAN_W'(HK_CHANNELS - 1);
-  localparam logic [HK_CHAN_W-1:0] ChanStep = HK_CHAN_W'(1'b1);
-  localparam logic [HK_WLOG_W-1:0] WlogOne = HK_WLOG_W'(1'b1);
-  localparam logic signed [ExpW-1:0] GuardExp = ExpW'(2);
-  localparam logic [TruncW-1:0] FixedMaxMag = TruncW'((1 << (FixedW - 1)) - 1);
-  localparam logic [TruncW-1:0] FixedMinMag = TruncW'(1 << (FixedW - 1));
-  localparam logic [7:0] FixedSatExp = 8'd136;  // 2^(136-127+14) = 2^23
-  localparam logic [FixedShiftW-1:0] FixedShiftMax = FixedShiftW'(SigW + 2);
+  localparam logic [HK_CHAN_W-1:0] LAST_CHANNEL = HK_CHAN_W'(HK_CHANNELS - 1);
+  localparam logic [HK_CHAN_W-1:0] CHAN_STEP = HK_CHAN_W'(1'b1);
+  localparam logic [HK_WLOG_W-1:0] WLOG_ONE = HK_WLOG_W'(1'b1);
+  localparam logic signed [EXP_W-1:0] GUARD_EXP = EXP_W'(2);
+  localparam logic [TRUNC_W-1:0] FIXED_MAX_MAG = TRUNC_W'((1 << (FIXED_W - 1)) - 1);
+  localparam logic [TRUNC_W-1:0] FIXED_MIN_MAG = TRUNC_W'(1 << (FIXED_W - 1));
+  localparam logic [7:0] FIXED_SAT_EXP = 8'd136;  // 2^(136-127+14) = 2^23
+  localparam logic [FIXED_SHIFT_W-1:0] FIXED_SHIFT_MAX = FIXED_SHIFT_W'(SIG_W + 2);
 
   // ---------------------------------------------------------------------------
   // HELPERS
   // ---------------------------------------------------------------------------
   // a normal binary32 value is sig * 2^exp
-  function automatic logic [SigW-1:0] f32_sig(input logic [30:0] value);
+  function automatic logic [SIG_W-1:0] f32_sig(input logic [30:0] value);
     return {value[30:23] != 8'h00, value[22:0]};
   endfunction
 
-  function automatic logic signed [ExpW-1:0] f32_exp(input logic [7:0] field);
-    return $signed(ExpW'(field)) - $signed(ExpW'(150));
+  function automatic logic signed [EXP_W-1:0] f32_exp(input logic [7:0] field);
+    return $signed(EXP_W'(field)) - $signed(EXP_W'(150));
   endfunction
 
   function automatic logic f32_positive_finite(input f32_t value);
     return !value[31] && value[30:23] != 8'hff && value[30:0] != 31'h0;
   endfunction
 
-  function automatic logic [OperandW-1:0] magnitude(input logic signed [HK_SUM_W-1:0] value);
+  function automatic logic [OPERAND_W-1:0] magnitude(input logic signed [HK_SUM_W-1:0] value);
     logic signed [HK_SUM_W-1:0] negated;
     negated = -value;
     return value[HK_SUM_W-1] ? $unsigned(negated) : $unsigned(value);
@@ -75,30 +75,30 @@ module hk_sfu_solver
 
   // Right shift that ORs every bit shifted out into bit 0. The jammed bit
   // stays below both guard bits, so the rounding of the difference is exact.
-  function automatic logic [AlignW-1:0] jam_shift(input logic [AlignW-1:0] value,
-                                                  input logic [ExpW-1:0] amount);
-    logic [AlignW-1:0] mask;
-    if (amount >= ExpW'(AlignW)) begin
-      return {{(AlignW - 1) {1'b0}}, value != '0};
+  function automatic logic [ALIGN_W-1:0] jam_shift(input logic [ALIGN_W-1:0] value,
+                                                   input logic [EXP_W-1:0] amount);
+    logic [ALIGN_W-1:0] mask;
+    if (amount >= EXP_W'(ALIGN_W)) begin
+      return {{(ALIGN_W - 1) {1'b0}}, value != '0};
     end
-    mask = ~({AlignW{1'b1}} << amount[5:0]);
-    return (value >> amount[5:0]) | AlignW'((value & mask) != '0);
+    mask = ~({ALIGN_W{1'b1}} << amount[5:0]);
+    return (value >> amount[5:0]) | ALIGN_W'((value & mask) != '0);
   endfunction
 
   // first half of the fixed-point conversion: x * 2^14 split at the binary point
   function automatic void fixed_split(input logic [30:0] value, output logic saturate,
-                                      output logic [TruncW-1:0] kept, output logic round_bit,
+                                      output logic [TRUNC_W-1:0] kept, output logic round_bit,
                                       output logic sticky);
     logic [7:0] distance;
-    logic [FixedShiftW-1:0] shift;
-    logic [2*SigW+1:0] spread;
-    saturate = value[30:23] >= FixedSatExp;
-    distance = FixedSatExp - value[30:23];
-    shift = (saturate || distance > 8'(FixedShiftMax)) ? FixedShiftMax : distance[FixedShiftW-1:0];
-    spread = {f32_sig(value), (SigW + 2)'(0)} >> shift;
-    kept = spread[2*SigW+1-:TruncW];
-    round_bit = spread[SigW+1];
-    sticky = spread[SigW:0] != '0;
+    logic [FIXED_SHIFT_W-1:0] shift;
+    logic [2*SIG_W+1:0] spread;
+    saturate = value[30:23] >= FIXED_SAT_EXP;
+    distance = FIXED_SAT_EXP - value[30:23];
+    shift = (saturate || distance > 8'(FIXED_SHIFT_MAX)) ? FIXED_SHIFT_MAX : distance[FIXED_SHIFT_W-1:0];
+    spread = {f32_sig(value), (SIG_W + 2)'(0)} >> shift;
+    kept = spread[2*SIG_W+1-:TRUNC_W];
+    round_bit = spread[SIG_W+1];
+    sticky = spread[SIG_W:0] != '0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -117,24 +117,24 @@ module hk_sfu_solver
   // channel data
   logic signed  [   HK_SUM_W-1:0] sum_i_q;
   logic signed  [   HK_SUM_W-1:0] sum_q_q;
-  logic signed  [      WideW-1:0] scaled_ii_q;  // N*S_II
-  logic signed  [      WideW-1:0] scaled_qq_q;
-  logic signed  [      WideW-1:0] scaled_iq_q;
-  logic signed  [      WideW-1:0] var_i_q;
-  logic signed  [      WideW-1:0] var_q_q;
-  logic signed  [      WideW-1:0] cov_q;
+  logic signed  [     WIDE_W-1:0] scaled_ii_q;  // N*S_II
+  logic signed  [     WIDE_W-1:0] scaled_qq_q;
+  logic signed  [     WIDE_W-1:0] scaled_iq_q;
+  logic signed  [     WIDE_W-1:0] var_i_q;
+  logic signed  [     WIDE_W-1:0] var_q_q;
+  logic signed  [     WIDE_W-1:0] cov_q;
   logic                           cov_neg_q;
   logic signed  [HK_SAMPLE_W-1:0] dc_i_q;
   logic signed  [HK_SAMPLE_W-1:0] dc_q_q;
   logic         [           30:0] var_i_f_q;  // positive
   logic         [           30:0] var_q_f_q;
   f32_t                           cov_f_q;
-  logic         [   SigProdW-1:0] prod_vv_q;
-  logic         [   SigProdW-1:0] prod_cc_q;
-  logic         [     AlignW-1:0] align_vv_q;
-  logic         [     AlignW-1:0] align_cc_q;
-  logic signed  [       ExpW-1:0] det_exp_q;  // of the aligned LSB
-  logic         [     AlignW-1:0] det_mag_q;
+  logic         [ SIG_PROD_W-1:0] prod_vv_q;
+  logic         [ SIG_PROD_W-1:0] prod_cc_q;
+  logic         [    ALIGN_W-1:0] align_vv_q;
+  logic         [    ALIGN_W-1:0] align_cc_q;
+  logic signed  [      EXP_W-1:0] det_exp_q;  // of the aligned LSB
+  logic         [    ALIGN_W-1:0] det_mag_q;
   f32_t                           det_q;
   f32_t                           root_q;
   f32_t                           coef_iq_f_q;
@@ -142,9 +142,9 @@ module hk_sfu_solver
   logic         [            1:0] fixed_sat_q;
   logic         [            1:0] fixed_round_q;
   logic         [            1:0] fixed_sticky_q;
-  logic         [     TruncW-1:0] fixed_kept_q                                [2];
-  logic signed  [     FixedW-1:0] coef_iq_q;
-  logic signed  [     FixedW-1:0] coef_qq_q;
+  logic         [    TRUNC_W-1:0] fixed_kept_q                                [2];
+  logic signed  [    FIXED_W-1:0] coef_iq_q;
+  logic signed  [    FIXED_W-1:0] coef_qq_q;
 
   // ---------------------------------------------------------------------------
   // ENGINES
@@ -152,14 +152,14 @@ module hk_sfu_solver
   logic                           mul_state;
   logic                           round_state;
   logic                           mul_start;
-  logic         [   OperandW-1:0] mul_a;
-  logic         [   OperandW-1:0] mul_b;
+  logic         [  OPERAND_W-1:0] mul_a;
+  logic         [  OPERAND_W-1:0] mul_b;
   logic                           mul_done;
-  logic         [   ProductW-1:0] mul_product;
+  logic         [  PRODUCT_W-1:0] mul_product;
   logic                           round_start;
   logic                           round_sign;
-  logic         [      WideW-1:0] round_mag;
-  logic signed  [       ExpW-1:0] round_exp;
+  logic         [     WIDE_W-1:0] round_mag;
+  logic signed  [      EXP_W-1:0] round_exp;
   logic                           round_done;
   f32_t                           round_res;
   logic                           root_ok;
@@ -180,9 +180,9 @@ module hk_sfu_solver
     end else if (state_q == SOLVE_VAR_Q) begin
       mul_a = magnitude(sum_q_q);
     end else if (state_q inside {SOLVE_PROD_CC, SOLVE_PROD_CIQ}) begin
-      mul_a = OperandW'(f32_sig(cov_f_q[30:0]));
+      mul_a = OPERAND_W'(f32_sig(cov_f_q[30:0]));
     end else begin
-      mul_a = OperandW'(f32_sig(var_i_f_q));
+      mul_a = OPERAND_W'(f32_sig(var_i_f_q));
     end
 
     if (state_q == SOLVE_VAR_I) begin
@@ -190,31 +190,31 @@ module hk_sfu_solver
     end else if (state_q inside {SOLVE_VAR_Q, SOLVE_COV}) begin
       mul_b = magnitude(sum_q_q);
     end else if (state_q == SOLVE_PROD_VV) begin
-      mul_b = OperandW'(f32_sig(var_q_f_q));
+      mul_b = OPERAND_W'(f32_sig(var_q_f_q));
     end else if (state_q == SOLVE_PROD_CC) begin
-      mul_b = OperandW'(f32_sig(cov_f_q[30:0]));
+      mul_b = OPERAND_W'(f32_sig(cov_f_q[30:0]));
     end else begin
-      mul_b = OperandW'(f32_sig(root_q[30:0]));
+      mul_b = OPERAND_W'(f32_sig(root_q[30:0]));
     end
   end
 
   // the conversions scale by 2^-2W, the products add their exponents
   always_comb begin
     round_sign = 1'b0;
-    round_mag  = WideW'(mul_product);
+    round_mag  = WIDE_W'(mul_product);
     round_exp  = f32_exp(var_i_f_q[30:23]) + f32_exp(root_q[30:23]);
     if (state_q == SOLVE_CONV_I) begin
       round_mag = $unsigned(var_i_q);
-      round_exp = -$signed(ExpW'({wlog_q, 1'b0}));
+      round_exp = -$signed(EXP_W'({wlog_q, 1'b0}));
     end else if (state_q == SOLVE_CONV_Q) begin
       round_mag = $unsigned(var_q_q);
-      round_exp = -$signed(ExpW'({wlog_q, 1'b0}));
+      round_exp = -$signed(EXP_W'({wlog_q, 1'b0}));
     end else if (state_q == SOLVE_CONV_C) begin
       round_sign = cov_neg_q;
       round_mag  = $unsigned(cov_q);
-      round_exp  = -$signed(ExpW'({wlog_q, 1'b0}));
+      round_exp  = -$signed(EXP_W'({wlog_q, 1'b0}));
     end else if (state_q == SOLVE_ROUND_D) begin
-      round_mag = WideW'(det_mag_q);
+      round_mag = WIDE_W'(det_mag_q);
       round_exp = det_exp_q;
     end else if (state_q == SOLVE_ROUND_CIQ) begin
       round_sign = !cov_f_q[31];
@@ -223,7 +223,7 @@ module hk_sfu_solver
   end
 
   hk_sfu_mul #(
-      .LIMB_W(LimbW)
+      .LIMB_W(LIMB_W)
   ) u_mul (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -235,8 +235,8 @@ module hk_sfu_solver
   );
 
   hk_sfu_round #(
-      .MAG_W(WideW),
-      .EXP_W(ExpW)
+      .MAG_W(WIDE_W),
+      .EXP_W(EXP_W)
   ) u_round (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -251,32 +251,32 @@ module hk_sfu_solver
   // ---------------------------------------------------------------------------
   // INTEGER MOMENTS AND CHECKS
   // ---------------------------------------------------------------------------
-  logic signed [WideW-1:0] product_wide;
-  logic signed [WideW-1:0] var_next;
-  logic signed [WideW-1:0] cov_next;
-  logic                    cov_product_neg;
-  logic signed [GainW-1:0] gain_var_i;
-  logic signed [GainW-1:0] gain_var_q;
-  logic                    zero_var;
-  logic                    gain_out;
+  logic signed [WIDE_W-1:0] product_wide;
+  logic signed [WIDE_W-1:0] var_next;
+  logic signed [WIDE_W-1:0] cov_next;
+  logic                     cov_product_neg;
+  logic signed [GAIN_W-1:0] gain_var_i;
+  logic signed [GAIN_W-1:0] gain_var_q;
+  logic                     zero_var;
+  logic                     gain_out;
 
-  assign product_wide = $signed(WideW'(mul_product));
+  assign product_wide = $signed(WIDE_W'(mul_product));
   assign var_next = ((state_q == SOLVE_VAR_I) ? scaled_ii_q : scaled_qq_q) - product_wide;
   assign cov_product_neg = sum_i_q[HK_SUM_W-1] ^ sum_q_q[HK_SUM_W-1];
   assign cov_next = cov_product_neg ? scaled_iq_q + product_wide : scaled_iq_q - product_wide;
-  assign gain_var_i = GainW'(var_i_q);
-  assign gain_var_q = GainW'(var_q_q);
+  assign gain_var_i = GAIN_W'(var_i_q);
+  assign gain_var_q = GAIN_W'(var_q_q);
   assign zero_var = var_i_q == '0 || var_q_q == '0;
   assign gain_out = (gain_var_q <<< 2) < gain_var_i || gain_var_q > (gain_var_i <<< 2);
 
   // dc = floor((S + 2^(W-1)) / 2^W), and plain S when W is zero
-  logic signed [DcSumW-1:0] dc_half;
-  logic signed [DcSumW-1:0] dc_i_sum;
-  logic signed [DcSumW-1:0] dc_q_sum;
+  logic signed [DC_SUM_W-1:0] dc_half;
+  logic signed [DC_SUM_W-1:0] dc_i_sum;
+  logic signed [DC_SUM_W-1:0] dc_q_sum;
 
-  assign dc_half  = $signed((wlog_q == '0) ? '0 : DcSumW'(1'b1) << (wlog_q - WlogOne));
-  assign dc_i_sum = DcSumW'(sum_i_q) + dc_half;
-  assign dc_q_sum = DcSumW'(sum_q_q) + dc_half;
+  assign dc_half  = $signed((wlog_q == '0) ? '0 : DC_SUM_W'(1'b1) << (wlog_q - WLOG_ONE));
+  assign dc_i_sum = DC_SUM_W'(sum_i_q) + dc_half;
+  assign dc_q_sum = DC_SUM_W'(sum_q_q) + dc_half;
 
   // ---------------------------------------------------------------------------
   // DETERMINANT
@@ -284,24 +284,24 @@ module hk_sfu_solver
   // vI*vQ and c*c are products of normal significands, in [2^46, 2^48). The
   // one with the smaller exponent is shifted right with jamming, and D is
   // their exact difference up to the jammed bit.
-  logic signed [ExpW-1:0] exp_vv;
-  logic signed [ExpW-1:0] exp_cc;
-  logic signed [ExpW-1:0] exp_gap;
-  logic signed [DetW-1:0] det_int;
+  logic signed [EXP_W-1:0] exp_vv;
+  logic signed [EXP_W-1:0] exp_cc;
+  logic signed [EXP_W-1:0] exp_gap;
+  logic signed [DET_W-1:0] det_int;
 
   assign exp_vv  = f32_exp(var_i_f_q[30:23]) + f32_exp(var_q_f_q[30:23]);
   assign exp_cc  = f32_exp(cov_f_q[30:23]) <<< 1;
   assign exp_gap = exp_vv - exp_cc;
-  assign det_int = $signed(DetW'(align_vv_q)) - $signed(DetW'(align_cc_q));
+  assign det_int = $signed(DET_W'(align_vv_q)) - $signed(DET_W'(align_cc_q));
 
   // ---------------------------------------------------------------------------
   // FIXED-POINT COEFFICIENTS
   // ---------------------------------------------------------------------------
-  logic        [       1:0] split_sat;
-  logic        [       1:0] split_round;
-  logic        [       1:0] split_sticky;
-  logic        [TruncW-1:0] split_kept   [2];
-  logic signed [FixedW-1:0] fixed_value  [2];
+  logic        [        1:0] split_sat;
+  logic        [        1:0] split_round;
+  logic        [        1:0] split_sticky;
+  logic        [TRUNC_W-1:0] split_kept   [2];
+  logic signed [FIXED_W-1:0] fixed_value  [2];
 
   always_comb begin
     fixed_split(coef_iq_f_q[30:0], split_sat[0], split_kept[0], split_round[0], split_sticky[0]);
@@ -312,22 +312,22 @@ module hk_sfu_solver
   always_comb begin
     logic negative;
     logic round_up;
-    logic [TruncW-1:0] kept;
+    logic [TRUNC_W-1:0] kept;
     for (int unsigned idx = 0; idx < 2; idx++) begin
       negative = (idx == 0) ? coef_iq_f_q[31] : coef_qq_f_q[31];
       kept     = fixed_kept_q[idx];
       round_up = fixed_round_q[idx] && (fixed_sticky_q[idx] || kept[0]);
       if (negative) begin
-        if (fixed_sat_q[idx] || kept > FixedMinMag || (kept == FixedMinMag && round_up)) begin
-          fixed_value[idx] = $signed(FixedW'(-FixedMinMag));
+        if (fixed_sat_q[idx] || kept > FIXED_MIN_MAG || (kept == FIXED_MIN_MAG && round_up)) begin
+          fixed_value[idx] = $signed(FIXED_W'(-FIXED_MIN_MAG));
         end else begin
-          fixed_value[idx] = $signed(FixedW'(~kept) + FixedW'(!round_up));
+          fixed_value[idx] = $signed(FIXED_W'(~kept) + FIXED_W'(!round_up));
         end
       end else begin
-        if (fixed_sat_q[idx] || kept > FixedMaxMag || (kept == FixedMaxMag && round_up)) begin
-          fixed_value[idx] = $signed(FixedW'(FixedMaxMag));
+        if (fixed_sat_q[idx] || kept > FIXED_MAX_MAG || (kept == FIXED_MAX_MAG && round_up)) begin
+          fixed_value[idx] = $signed(FIXED_W'(FIXED_MAX_MAG));
         end else begin
-          fixed_value[idx] = $signed(FixedW'(kept) + FixedW'(round_up));
+          fixed_value[idx] = $signed(FIXED_W'(kept) + FIXED_W'(round_up));
         end
       end
     end
@@ -384,7 +384,7 @@ module hk_sfu_solver
       SOLVE_ALIGN: state_d = SOLVE_DET;
       // a zero D rounds to +0 and is rejected ahead of the square root
       SOLVE_DET: begin
-        if (det_int[DetW-1]) begin
+        if (det_int[DET_W-1]) begin
           state_d  = SOLVE_EMIT;
           reason_d = REJ_DET;
         end else begin
@@ -424,11 +424,11 @@ module hk_sfu_solver
       SOLVE_FIXED: state_d = SOLVE_SATURATE;
       SOLVE_SATURATE: state_d = SOLVE_EMIT;
       SOLVE_EMIT: begin
-        if (chan_q == LastChannel) begin
+        if (chan_q == LAST_CHANNEL) begin
           state_d = SOLVE_DONE;
         end else begin
           state_d = SOLVE_LOAD;
-          chan_d  = chan_q + ChanStep;
+          chan_d  = chan_q + CHAN_STEP;
         end
       end
       SOLVE_DONE: state_d = SOLVE_IDLE;
@@ -460,9 +460,9 @@ module hk_sfu_solver
       SOLVE_LOAD: begin
         sum_i_q     <= sums_i.s_i;
         sum_q_q     <= sums_i.s_q;
-        scaled_ii_q <= WideW'(sums_i.s_ii) <<< wlog_q;
-        scaled_qq_q <= WideW'(sums_i.s_qq) <<< wlog_q;
-        scaled_iq_q <= WideW'(sums_i.s_iq) <<< wlog_q;
+        scaled_ii_q <= WIDE_W'(sums_i.s_ii) <<< wlog_q;
+        scaled_qq_q <= WIDE_W'(sums_i.s_qq) <<< wlog_q;
+        scaled_iq_q <= WIDE_W'(sums_i.s_iq) <<< wlog_q;
         coef_iq_q   <= '0;
         coef_qq_q   <= '0;
       end
@@ -471,28 +471,28 @@ module hk_sfu_solver
       SOLVE_COV: if (mul_done) cov_q <= cov_next;
       // C turns into sign and magnitude for its conversion
       SOLVE_CHECK: begin
-        cov_neg_q <= cov_q[WideW-1];
-        cov_q     <= cov_q[WideW-1] ? -cov_q : cov_q;
+        cov_neg_q <= cov_q[WIDE_W-1];
+        cov_q     <= cov_q[WIDE_W-1] ? -cov_q : cov_q;
         dc_i_q    <= HK_SAMPLE_W'(dc_i_sum >>> wlog_q);
         dc_q_q    <= HK_SAMPLE_W'(dc_q_sum >>> wlog_q);
       end
       SOLVE_CONV_I: if (round_done) var_i_f_q <= round_res[30:0];
       SOLVE_CONV_Q: if (round_done) var_q_f_q <= round_res[30:0];
       SOLVE_CONV_C: if (round_done) cov_f_q <= round_res;
-      SOLVE_PROD_VV: if (mul_done) prod_vv_q <= mul_product[SigProdW-1:0];
-      SOLVE_PROD_CC: if (mul_done) prod_cc_q <= mul_product[SigProdW-1:0];
+      SOLVE_PROD_VV: if (mul_done) prod_vv_q <= mul_product[SIG_PROD_W-1:0];
+      SOLVE_PROD_CC: if (mul_done) prod_cc_q <= mul_product[SIG_PROD_W-1:0];
       SOLVE_ALIGN: begin
         if (exp_gap >= 0) begin
           align_vv_q <= {prod_vv_q, 2'b00};
           align_cc_q <= jam_shift({prod_cc_q, 2'b00}, $unsigned(exp_gap));
-          det_exp_q  <= exp_vv - GuardExp;
+          det_exp_q  <= exp_vv - GUARD_EXP;
         end else begin
           align_vv_q <= jam_shift({prod_vv_q, 2'b00}, $unsigned(-exp_gap));
           align_cc_q <= {prod_cc_q, 2'b00};
-          det_exp_q  <= exp_cc - GuardExp;
+          det_exp_q  <= exp_cc - GUARD_EXP;
         end
       end
-      SOLVE_DET: det_mag_q <= det_int[AlignW-1:0];
+      SOLVE_DET: det_mag_q <= det_int[ALIGN_W-1:0];
       SOLVE_ROUND_D: if (round_done) det_q <= round_res;
       SOLVE_WAIT_R: if (rsqrt_valid_i) root_q <= rsqrt_res_i;
       SOLVE_ROUND_CIQ: if (round_done) coef_iq_f_q <= round_res;
@@ -531,18 +531,18 @@ module hk_sfu_solver
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  `HK_ASSERT(a_start_when_idle, start_i |-> state_q == SOLVE_IDLE)
-  `HK_ASSERT(a_valid_while_busy, valid_o |-> busy_o)
-  `HK_ASSERT(a_done_after_last, done_o |-> $past(valid_o) && $past(chan_q) == LastChannel)
-  `HK_ASSERT(a_rsqrt_returns, rsqrt_req_o && rsqrt_grant_i |-> ##HK_SFU_LAT rsqrt_valid_i)
-  `HK_ASSERT(a_rsqrt_expected, rsqrt_valid_i |-> state_q == SOLVE_WAIT_R)
+  `HK_ASSERT(StartWhenIdle, start_i |-> state_q == SOLVE_IDLE)
+  `HK_ASSERT(ValidWhileBusy, valid_o |-> busy_o)
+  `HK_ASSERT(DoneAfterLast, done_o |-> $past(valid_o) && $past(chan_q) == LAST_CHANNEL)
+  `HK_ASSERT(RsqrtReturns, rsqrt_req_o && rsqrt_grant_i |-> ##HK_SFU_LAT rsqrt_valid_i)
+  `HK_ASSERT(RsqrtExpected, rsqrt_valid_i |-> state_q == SOLVE_WAIT_R)
   // the gain check leaves only positive variances for the conversions
-  `HK_ASSERT(a_variances_positive, state_q == SOLVE_CONV_I |-> var_i_q > 0 && var_q_q > 0)
+  `HK_ASSERT(VariancesPositive, state_q == SOLVE_CONV_I |-> var_i_q > 0 && var_q_q > 0)
   logic vv_normal;
   logic cc_normal;
-  assign vv_normal = prod_vv_q[SigProdW-1-:2] != 2'b00;
-  assign cc_normal = prod_cc_q == '0 || prod_cc_q[SigProdW-1-:2] != 2'b00;
+  assign vv_normal = prod_vv_q[SIG_PROD_W-1-:2] != 2'b00;
+  assign cc_normal = prod_cc_q == '0 || prod_cc_q[SIG_PROD_W-1-:2] != 2'b00;
 
-  `HK_ASSERT(a_products_normal, state_q == SOLVE_ALIGN |-> vv_normal && cc_normal)
+  `HK_ASSERT(ProductsNormal, state_q == SOLVE_ALIGN |-> vv_normal && cc_normal)
 
 endmodule

@@ -41,34 +41,34 @@ module hk_snap
 
   `include "hk_assert.svh"
 
-  localparam int unsigned Buffers = 2;
-  localparam int unsigned BeatIdxW = (HK_ROW_BEATS > 1) ? $clog2(HK_ROW_BEATS) : 1;
-  localparam int unsigned WalkW = HK_ROW_IDX_W + 1;
-  localparam int unsigned BeatCountW = $clog2(HK_ROW_BEATS + 1);
-  localparam int unsigned DrainW = $clog2(HK_CAL_CYCLES);
-  localparam int unsigned BeatShift = $clog2(HK_ELEMS_PER_BEAT);
+  localparam int unsigned BUFFERS = 2;
+  localparam int unsigned BEAT_IDX_W = (HK_ROW_BEATS > 1) ? $clog2(HK_ROW_BEATS) : 1;
+  localparam int unsigned WALK_W = HK_ROW_IDX_W + 1;
+  localparam int unsigned BEAT_COUNT_W = $clog2(HK_ROW_BEATS + 1);
+  localparam int unsigned DRAIN_W = $clog2(HK_CAL_CYCLES);
+  localparam int unsigned BEAT_SHIFT = $clog2(HK_ELEMS_PER_BEAT);
 
-  snap_state_e                  state_q;
-  logic                         fill_q;
-  logic        [   Buffers-1:0] ready_q;
-  logic        [   Buffers-1:0] busy_q;
-  logic                         window_q;
-  req_ctx_t    [   Buffers-1:0] ctx_q;
-  logic        [BeatCountW-1:0] beats_q;
-  logic        [     WalkW-1:0] walk_q;
-  logic        [     WalkW-1:0] written_q;
-  logic        [    DrainW-1:0] drain_q;
+  snap_state_e                    state_q;
+  logic                           fill_q;
+  logic        [     BUFFERS-1:0] ready_q;
+  logic        [     BUFFERS-1:0] busy_q;
+  logic                           window_q;
+  req_ctx_t    [     BUFFERS-1:0] ctx_q;
+  logic        [BEAT_COUNT_W-1:0] beats_q;
+  logic        [      WALK_W-1:0] walk_q;
+  logic        [      WALK_W-1:0] written_q;
+  logic        [     DRAIN_W-1:0] drain_q;
 
   // ---------------------------------------------------------------------------
   // FETCH GATE
   // ---------------------------------------------------------------------------
   // A new row is fetched only when no other row is in flight or waiting for
   // the lanes, so a fetched row waits at most HK_FETCH_LEAD cycles.
-  logic        [   Buffers-1:0] free;
-  logic                         live_q;
-  logic                         start;
-  logic                         start_buffer;
-  logic                         ready_buffer;
+  logic        [     BUFFERS-1:0] free;
+  logic                           live_q;
+  logic                           start;
+  logic                           start_buffer;
+  logic                           ready_buffer;
 
   // no pop while the reset is asserted, whatever the queue shows
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -91,7 +91,7 @@ module hk_snap
   // ---------------------------------------------------------------------------
   logic                     reader_active;
   logic                     beat_valid;
-  logic [     BeatIdxW-1:0] beat_index;
+  logic [   BEAT_IDX_W-1:0] beat_index;
   logic [HK_AXI_DATA_W-1:0] beat_data;
   logic                     beat_error;
   logic                     beat_last;
@@ -144,8 +144,8 @@ module hk_snap
   cf16_t                    cal_x;
   logic                     cal_nonfinite;
 
-  assign walk_issue = (state_q != SNAP_IDLE) && (walk_q < WalkW'(HK_ROW_LEN)) &&
-      (walk_q < (WalkW'(beats_q) << BeatShift));
+  assign walk_issue = (state_q != SNAP_IDLE) && (walk_q < WALK_W'(HK_ROW_LEN)) &&
+      (walk_q < (WALK_W'(beats_q) << BEAT_SHIFT));
   assign walk_index = walk_issue ? walk_q[HK_ROW_IDX_W-1:0] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -234,7 +234,7 @@ module hk_snap
   // ---------------------------------------------------------------------------
   logic ready_set;
 
-  assign ready_set = (state_q == SNAP_DRAIN) && (drain_q == DrainW'(1'b1));
+  assign ready_set = (state_q == SNAP_DRAIN) && (drain_q == DRAIN_W'(1'b1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -262,7 +262,7 @@ module hk_snap
           // the registered last beat is one cycle behind the R channel
           if (beat_last) begin
             state_q <= SNAP_DRAIN;
-            drain_q <= DrainW'(HK_CAL_CYCLES - 2);
+            drain_q <= DRAIN_W'(HK_CAL_CYCLES - 2);
           end
         end
         SNAP_DRAIN: begin
@@ -325,22 +325,21 @@ module hk_snap
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  `HK_ASSERT(a_pop_with_head, req_pop_o |-> req_valid_i)
-  `HK_ASSERT(a_fetch_lead, req_pop_o |-> lane_left_i <= HK_COUNT_W'(HK_FETCH_LEAD))
-  `HK_ASSERT(a_one_row_ready, !(ready_q[0] && ready_q[1]))
-  `HK_ASSERT(a_one_row_busy, !(busy_q[0] && busy_q[1]))
-  `HK_ASSERT(a_buffer_states, (ready_q & busy_q) == '0)
-  `HK_ASSERT(a_fill_buffer_free, state_q != SNAP_IDLE |-> free[fill_q])
-  `HK_ASSERT(a_take_ready_row, row_take_i |-> row_valid_o)
-  `HK_ASSERT(a_shift_busy_row, win_shift_i |-> busy_q[window_q] && !row_take_i)
-  `HK_ASSERT(a_done_busy_row, row_done_i |-> busy_q[window_q])
-  `HK_ASSERT(a_beats_while_fetching, beat_valid |-> state_q == SNAP_FETCH)
-  `HK_ASSERT(a_reader_follows_state, reader_active == (state_q == SNAP_FETCH))
-  `HK_ASSERT(a_write_in_order, cal_write_q |-> WalkW'(cal_write_index_q) == written_q)
+  `HK_ASSERT(PopWithHead, req_pop_o |-> req_valid_i)
+  `HK_ASSERT(FetchLead, req_pop_o |-> lane_left_i <= HK_COUNT_W'(HK_FETCH_LEAD))
+  `HK_ASSERT(OneRowReady, !(ready_q[0] && ready_q[1]))
+  `HK_ASSERT(OneRowBusy, !(busy_q[0] && busy_q[1]))
+  `HK_ASSERT(BufferStates, (ready_q & busy_q) == '0)
+  `HK_ASSERT(FillBufferFree, state_q != SNAP_IDLE |-> free[fill_q])
+  `HK_ASSERT(TakeReadyRow, row_take_i |-> row_valid_o)
+  `HK_ASSERT(ShiftBusyRow, win_shift_i |-> busy_q[window_q] && !row_take_i)
+  `HK_ASSERT(DoneBusyRow, row_done_i |-> busy_q[window_q])
+  `HK_ASSERT(BeatsWhileFetching, beat_valid |-> state_q == SNAP_FETCH)
+  `HK_ASSERT(ReaderFollowsState, reader_active == (state_q == SNAP_FETCH))
+  `HK_ASSERT(WriteInOrder, cal_write_q |-> WALK_W'(cal_write_index_q) == written_q)
   // the whole row is calibrated by the time it is offered
-  `HK_ASSERT(a_row_complete, ready_set |-> written_q + WalkW'(cal_write_q) == WalkW'(HK_ROW_LEN))
-  `HK_ASSERT(a_cal_length, beat_last |-> ##(HK_CAL_CYCLES-1) $rose(row_valid_o))
-  `HK_ASSERT(a_cal_quiet_after_row,
-             state_q == SNAP_IDLE |-> !s0_valid_q && !walk_issue && !cal_write_q)
+  `HK_ASSERT(RowComplete, ready_set |-> written_q + WALK_W'(cal_write_q) == WALK_W'(HK_ROW_LEN))
+  `HK_ASSERT(CalLength, beat_last |-> ##(HK_CAL_CYCLES-1) $rose(row_valid_o))
+  `HK_ASSERT(CalQuietAfterRow, state_q == SNAP_IDLE |-> !s0_valid_q && !walk_issue && !cal_write_q)
 
 endmodule

@@ -2,7 +2,7 @@
 module hk_snap_reader
   import hk_pkg::*;
 #(
-    localparam int unsigned BeatIdxW = (HK_ROW_BEATS > 1) ? $clog2(HK_ROW_BEATS) : 1
+    localparam int unsigned BEAT_IDX_W = (HK_ROW_BEATS > 1) ? $clog2(HK_ROW_BEATS) : 1
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -29,7 +29,7 @@ module hk_snap_reader
     input  logic                     m_axi_rlast_i,
     // BEATS
     output logic                     beat_valid_o,
-    output logic [     BeatIdxW-1:0] beat_index_o,
+    output logic [   BEAT_IDX_W-1:0] beat_index_o,
     output logic [HK_AXI_DATA_W-1:0] beat_data_o,
     output logic                     beat_error_o,
     output logic                     beat_last_o
@@ -37,37 +37,37 @@ module hk_snap_reader
 
   `include "hk_assert.svh"
 
-  localparam int unsigned BurstW = $clog2(HK_ROW_BURSTS + 1);
-  localparam int unsigned ReadsW = $clog2(HK_MAX_READS + 1);
-  localparam int unsigned InBurstW = (HK_BURST_BEATS > 1) ? $clog2(HK_BURST_BEATS) : 1;
-  localparam logic [1:0] RespOkay = 2'b00;
-  localparam logic [1:0] BurstIncr = 2'b01;
-  localparam logic [HK_ADDR_W-1:0] BurstStride = HK_BURST_BYTES;
+  localparam int unsigned BURST_W = $clog2(HK_ROW_BURSTS + 1);
+  localparam int unsigned READS_W = $clog2(HK_MAX_READS + 1);
+  localparam int unsigned IN_BURST_W = (HK_BURST_BEATS > 1) ? $clog2(HK_BURST_BEATS) : 1;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [HK_ADDR_W-1:0] BURST_STRIDE = HK_BURST_BYTES;
 
   logic                     active_q;
-  logic [       BurstW-1:0] bursts_q;
-  logic [       BurstW-1:0] bursts_d;
-  logic [       ReadsW-1:0] reads_q;
-  logic [       ReadsW-1:0] reads_d;
+  logic [      BURST_W-1:0] bursts_q;
+  logic [      BURST_W-1:0] bursts_d;
+  logic [      READS_W-1:0] reads_q;
+  logic [      READS_W-1:0] reads_d;
   logic                     arvalid_q;
   logic [    HK_ADDR_W-1:0] araddr_q;
-  logic [     BeatIdxW-1:0] beat_q;
+  logic [   BEAT_IDX_W-1:0] beat_q;
   logic                     ar_fire;
   logic                     r_fire;
   logic                     burst_done;
   logic                     row_done;
-  logic [     InBurstW-1:0] beat_in_burst;
+  logic [   IN_BURST_W-1:0] beat_in_burst;
   logic                     beat_valid_q;
-  logic [     BeatIdxW-1:0] beat_index_q;
+  logic [   BEAT_IDX_W-1:0] beat_index_q;
   logic [HK_AXI_DATA_W-1:0] beat_data_q;
   logic                     beat_error_q;
   logic                     beat_last_q;
 
   assign ar_fire       = arvalid_q && m_axi_arready_i;
   assign r_fire        = m_axi_rvalid_i && m_axi_rready_o;
-  assign beat_in_burst = beat_q[InBurstW-1:0];
-  assign burst_done    = r_fire && (beat_in_burst == InBurstW'(HK_BURST_BEATS - 1));
-  assign row_done      = r_fire && (beat_q == BeatIdxW'(HK_ROW_BEATS - 1));
+  assign beat_in_burst = beat_q[IN_BURST_W-1:0];
+  assign burst_done    = r_fire && (beat_in_burst == IN_BURST_W'(HK_BURST_BEATS - 1));
+  assign row_done      = r_fire && (beat_q == BEAT_IDX_W'(HK_ROW_BEATS - 1));
   assign bursts_d      = start_i ? '0 : (ar_fire ? bursts_q + 1'b1 : bursts_q);
 
   always_comb begin
@@ -98,8 +98,8 @@ module hk_snap_reader
         beat_q    <= '0;
       end else begin
         if (ar_fire || !arvalid_q) begin
-          arvalid_q <= active_q && (bursts_d < BurstW'(HK_ROW_BURSTS)) &&
-              (reads_d < ReadsW'(HK_MAX_READS));
+          arvalid_q <= active_q && (bursts_d < BURST_W'(HK_ROW_BURSTS)) &&
+              (reads_d < READS_W'(HK_MAX_READS));
         end
         if (r_fire) begin
           beat_q <= beat_q + 1'b1;
@@ -130,7 +130,7 @@ module hk_snap_reader
     if (r_fire) begin
       beat_index_q <= beat_q;
       beat_data_q  <= m_axi_rdata_i;
-      beat_error_q <= m_axi_rresp_i != RespOkay;
+      beat_error_q <= m_axi_rresp_i != RESP_OKAY;
     end
   end
 
@@ -138,7 +138,7 @@ module hk_snap_reader
     if (start_i) begin
       araddr_q <= addr_i;
     end else if (ar_fire) begin
-      araddr_q <= araddr_q + BurstStride;
+      araddr_q <= araddr_q + BURST_STRIDE;
     end
   end
 
@@ -151,7 +151,7 @@ module hk_snap_reader
   assign m_axi_araddr_o  = araddr_q;
   assign m_axi_arlen_o   = 8'(HK_BURST_BEATS - 1);
   assign m_axi_arsize_o  = 3'($clog2(HK_AXI_STRB_W));
-  assign m_axi_arburst_o = BurstIncr;
+  assign m_axi_arburst_o = BURST_INCR;
   assign m_axi_arlock_o  = 1'b0;
   assign m_axi_arcache_o = '0;
   assign m_axi_arprot_o  = '0;
@@ -166,19 +166,19 @@ module hk_snap_reader
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  if ((1 << InBurstW) != HK_BURST_BEATS || HK_ROW_BURSTS * HK_BURST_BEATS != HK_ROW_BEATS)
+  if ((1 << IN_BURST_W) != HK_BURST_BEATS || HK_ROW_BURSTS * HK_BURST_BEATS != HK_ROW_BEATS)
   begin : g_burst_check
     $error("hk_snap_reader: a row must be whole power-of-two bursts");
   end
 
-  `HK_ASSERT(a_ar_stable, m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable
-                          (m_axi_araddr_o))
-  `HK_ASSERT(a_start_when_idle, start_i |-> !active_q && (reads_q == '0) && !arvalid_q)
-  `HK_ASSERT(a_reads_limit, reads_q <= ReadsW'(HK_MAX_READS))
-  `HK_ASSERT(a_bursts_limit, ar_fire |-> bursts_q < BurstW'(HK_ROW_BURSTS))
-  `HK_ASSERT(a_r_only_outstanding, m_axi_rvalid_i |-> reads_q != '0)
-  `HK_ASSERT(a_r_id, r_fire |-> m_axi_rid_i == HK_AXI_ID)
-  `HK_ASSERT(a_r_last, r_fire |-> m_axi_rlast_i == (beat_in_burst == InBurstW'(HK_BURST_BEATS - 1)))
-  `HK_ASSERT(a_rready_while_reading, reads_q != '0 |-> m_axi_rready_o)
+  `HK_ASSERT(ArStable, m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable
+                       (m_axi_araddr_o))
+  `HK_ASSERT(StartWhenIdle, start_i |-> !active_q && (reads_q == '0) && !arvalid_q)
+  `HK_ASSERT(ReadsLimit, reads_q <= READS_W'(HK_MAX_READS))
+  `HK_ASSERT(BurstsLimit, ar_fire |-> bursts_q < BURST_W'(HK_ROW_BURSTS))
+  `HK_ASSERT(ROnlyOutstanding, m_axi_rvalid_i |-> reads_q != '0)
+  `HK_ASSERT(RId, r_fire |-> m_axi_rid_i == HK_AXI_ID)
+  `HK_ASSERT(RLast, r_fire |-> m_axi_rlast_i == (beat_in_burst == IN_BURST_W'(HK_BURST_BEATS - 1)))
+  `HK_ASSERT(RreadyWhileReading, reads_q != '0 |-> m_axi_rready_o)
 
 endmodule

@@ -2,14 +2,14 @@
 module hk_snap_rows
   import hk_pkg::*;
 #(
-    localparam int unsigned BeatIdxW = (HK_ROW_BEATS > 1) ? $clog2(HK_ROW_BEATS) : 1
+    localparam int unsigned BEAT_IDX_W = (HK_ROW_BEATS > 1) ? $clog2(HK_ROW_BEATS) : 1
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
     // RAW BEATS
     input  logic                      beat_valid_i,
     input  logic                      beat_buffer_i,
-    input  logic  [     BeatIdxW-1:0] beat_index_i,
+    input  logic  [   BEAT_IDX_W-1:0] beat_index_i,
     input  logic  [HK_AXI_DATA_W-1:0] beat_data_i,
     // CALIBRATED ELEMENTS
     input  logic                      cal_valid_i,
@@ -28,17 +28,17 @@ module hk_snap_rows
 
   `include "hk_assert.svh"
 
-  localparam int unsigned Buffers = 2;
-  localparam int unsigned IndexCheckW = HK_ROW_IDX_W + 1;
-  localparam int unsigned ElemW = $bits(cf16_t);
-  localparam int unsigned BeatShift = $clog2(HK_ELEMS_PER_BEAT);
+  localparam int unsigned BUFFERS = 2;
+  localparam int unsigned INDEX_CHECK_W = HK_ROW_IDX_W + 1;
+  localparam int unsigned ELEM_W = $bits(cf16_t);
+  localparam int unsigned BEAT_SHIFT = $clog2(HK_ELEMS_PER_BEAT);
 
-  cf16_t [          Buffers-1:0][HK_ROW_LEN-1:0] row_q;
+  cf16_t [          BUFFERS-1:0][HK_ROW_LEN-1:0] row_q;
   cf16_t [HK_ELEMS_PER_BEAT-1:0]                 beat_elems;
 
   always_comb begin
     for (int unsigned lane = 0; lane < HK_ELEMS_PER_BEAT; lane++) begin
-      beat_elems[lane] = beat_data_i[lane*ElemW+:ElemW];
+      beat_elems[lane] = beat_data_i[lane*ELEM_W+:ELEM_W];
     end
   end
 
@@ -48,7 +48,7 @@ module hk_snap_rows
   // Only the window buffer shifts, and only the other buffer takes beats and
   // calibrated elements, so the cases never meet on one element.
   always_ff @(posedge clk_i) begin
-    for (int unsigned buffer = 0; buffer < Buffers; buffer++) begin
+    for (int unsigned buffer = 0; buffer < BUFFERS; buffer++) begin
       if (shift_i && (window_buffer_i == 1'(buffer))) begin
         row_q[buffer] <= row_q[buffer] >> $bits(cf16_t);
       end else begin
@@ -58,7 +58,7 @@ module hk_snap_rows
                 (cal_index_i == HK_ROW_IDX_W'(beat * HK_ELEMS_PER_BEAT + lane))) begin
               row_q[buffer][beat*HK_ELEMS_PER_BEAT+lane] <= cal_data_i;
             end else if (beat_valid_i && (beat_buffer_i == 1'(buffer)) &&
-                         (beat_index_i == BeatIdxW'(beat))) begin
+                         (beat_index_i == BEAT_IDX_W'(beat))) begin
               row_q[buffer][beat*HK_ELEMS_PER_BEAT+lane] <= beat_elems[lane];
             end
           end
@@ -81,17 +81,17 @@ module hk_snap_rows
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  `HK_ASSERT(a_shift_apart_from_beats, shift_i && beat_valid_i |-> window_buffer_i != beat_buffer_i)
-  `HK_ASSERT(a_shift_apart_from_cal, shift_i && cal_valid_i |-> window_buffer_i != cal_buffer_i)
+  `HK_ASSERT(ShiftApartFromBeats, shift_i && beat_valid_i |-> window_buffer_i != beat_buffer_i)
+  `HK_ASSERT(ShiftApartFromCal, shift_i && cal_valid_i |-> window_buffer_i != cal_buffer_i)
   logic                    cal_meets_beat;
   logic [HK_ROW_IDX_W-1:0] cal_beat;
 
   assign cal_meets_beat = cal_valid_i && beat_valid_i && (cal_buffer_i == beat_buffer_i);
-  assign cal_beat       = cal_index_i >> BeatShift;
+  assign cal_beat       = cal_index_i >> BEAT_SHIFT;
 
-  `HK_ASSERT(a_cal_apart_from_beat, cal_meets_beat |-> cal_beat != HK_ROW_IDX_W'(beat_index_i))
-  `HK_ASSERT(a_cal_index_range,
-             cal_valid_i |-> IndexCheckW'(cal_index_i) < IndexCheckW'(HK_ROW_LEN))
-  `HK_ASSERT(a_read_index_range, IndexCheckW'(read_index_i) < IndexCheckW'(HK_ROW_LEN))
+  `HK_ASSERT(CalApartFromBeat, cal_meets_beat |-> cal_beat != HK_ROW_IDX_W'(beat_index_i))
+  `HK_ASSERT(CalIndexRange,
+             cal_valid_i |-> INDEX_CHECK_W'(cal_index_i) < INDEX_CHECK_W'(HK_ROW_LEN))
+  `HK_ASSERT(ReadIndexRange, INDEX_CHECK_W'(read_index_i) < INDEX_CHECK_W'(HK_ROW_LEN))
 
 endmodule

@@ -12,7 +12,7 @@ module hk_snap_table
 
   `include "hk_assert.svh"
 
-  localparam cf16_t CoefOne = '{re: 16'h3c00, im: 16'h0000};
+  localparam cf16_t COEF_ONE = '{re: 16'h3c00, im: 16'h0000};
 
   cf16_t [  HK_ROW_LEN-1:0] coef_q;
   logic                     read_q;
@@ -31,7 +31,7 @@ module hk_snap_table
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned element = 0; element < HK_ROW_LEN; element++) begin
-        coef_q[element] <= CoefOne;
+        coef_q[element] <= COEF_ONE;
       end
     end else if (host_write) begin
       coef_q[tab_i.addr[HK_ROW_IDX_W-1:0]] <= tab_i.wdata;
@@ -65,9 +65,9 @@ module hk_snap_table
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  `HK_ASSERT(a_table_index_range,
+  `HK_ASSERT(TableIndexRange,
              tab_i.valid && (tab_i.sel == TAB_CAL) |-> tab_i.addr < HK_TAB_ADDR_W'(HK_ROW_LEN))
-  `HK_ASSERT(a_table_read_latency, host_read |-> ##HK_TAB_RD_LAT rdata_o == 32'($past
-                                   (host_word, HK_TAB_RD_LAT)))
+  `HK_ASSERT(TableReadLatency, host_read |-> ##HK_TAB_RD_LAT rdata_o == 32'($past(host_word,
+                                                                                  HK_TAB_RD_LAT)))
 
 endmodule
