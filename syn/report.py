@@ -3,7 +3,8 @@
 import re
 import sys
 
-SECTIONS = ["setup", "units", "worst_paths", "hold", "details", "end"]
+SECTIONS = ["unbuffered", "setup", "units", "worst_paths", "hold", "unbuffered_details",
+            "details", "end"]
 
 
 def fail(message):
@@ -63,9 +64,9 @@ def read_timing(path):
         if name not in sections:
             fail(f"{path}: section {name} is missing")
 
-    def figures(name, keys):
+    def figures(name, keys, lines=None):
         values = {}
-        for line in sections[name]:
+        for line in sections[name] if lines is None else lines:
             fields = line.split()
             if len(fields) != 2 or fields[0] not in keys:
                 fail(f"{path}: cannot parse '{line}' in section {name}")
@@ -85,13 +86,27 @@ def read_timing(path):
             "worst_slack",
             "internal_worst_slack",
             "port_worst_slack",
-            "unbuffered_worst_slack",
             "tns",
             "failing_endpoints",
             "endpoints",
         ],
     )
     hold = figures("hold", ["worst_slack", "failing_endpoints"])
+
+    # before fanout buffering: two figures, then the worst paths
+    unbuffered_pattern = re.compile(r"path (-?[\d.]+) depth (\d+) from (\S+) to (\S+)$")
+    unbuffered_paths = []
+    for line in sections["unbuffered"][2:]:
+        match = unbuffered_pattern.match(line)
+        if not match:
+            fail(f"{path}: cannot parse unbuffered path line '{line}'")
+        unbuffered_paths.append((float(match[1]), int(match[2]), match[3], match[4]))
+    unbuffered = figures("unbuffered", ["worst_slack", "failing_endpoints"],
+                         sections["unbuffered"][:2])
+    if not unbuffered_paths:
+        fail(f"{path}: no path before fanout buffering")
+    if not any("slack" in line for line in sections["unbuffered_details"]):
+        fail(f"{path}: unbuffered path details carry no slack")
 
     unit_pattern = re.compile(
         r"unit (\S+) worst_slack (-?[\d.]+) endpoints (\d+) failing (\d+) "
@@ -119,7 +134,7 @@ def read_timing(path):
         fail(f"{path}: no unit or path figures")
     if not any("slack" in line for line in sections["details"]):
         fail(f"{path}: path details carry no slack")
-    return setup, hold, slacks, paths
+    return setup, hold, unbuffered, unbuffered_paths, slacks, paths
 
 
 def figure(slack):
@@ -130,7 +145,7 @@ def main():
     if len(sys.argv) != 3:
         fail("usage: report.py SYNTH_STAT STA_REPORT")
     hierarchy, macros = read_hierarchy(sys.argv[1])
-    setup, hold, slacks, paths = read_timing(sys.argv[2])
+    setup, hold, unbuffered, unbuffered_paths, slacks, paths = read_timing(sys.argv[2])
 
     # The hierarchy lists the total of the top and the own cells of every
     # kept module below it, so a unit adds up its own path and those below.
@@ -153,12 +168,20 @@ def main():
     for name, count in sorted(macros.items()):
         print(f"MACROS {name} {count}")
 
-    print(f"SETUP worst slack {setup['worst_slack']:.1f} ps, "
+    print(f"UNBUFFERED worst slack {unbuffered['worst_slack']:.1f} ps before "
+          f"repair_design -pre_placement, "
+          f"{int(unbuffered['failing_endpoints'])} endpoints failing")
+    if unbuffered["worst_slack"] < 0:
+        for slack, depth, start, end in unbuffered_paths:
+            if slack < 0:
+                print(f"UNBUFFERED PATH {slack:.1f} ps depth {depth} {start} -> {end}")
+    print(f"SETUP worst slack {setup['worst_slack']:.1f} ps after "
+          f"repair_design -pre_placement, "
+          f"TNS {setup['tns']:.1f} ps, "
           f"TNS {setup['tns']:.1f} ps, "
           f"{int(setup['failing_endpoints'])} of {int(setup['endpoints'])} endpoints failing")
     print(f"SETUP between registers {figure(setup['internal_worst_slack'])}, "
-          f"from or to ports {figure(setup['port_worst_slack'])}, "
-          f"{figure(setup['unbuffered_worst_slack'])} before fanout buffering")
+          f"from or to ports {figure(setup['port_worst_slack'])}")
     for unit, slack, ends, failing, depth, start, end in sorted(slacks, key=lambda row: row[1]):
         print(f"UNIT {unit} worst slack {slack:.1f} ps, {failing} of {ends} endpoints failing, "
               f"depth {depth} {start} -> {end}")

@@ -8,14 +8,9 @@ read_sdc $::env(HK_SDC)
 # for the layout and we time the data pins here.
 set sta_recovery_removal_checks_enabled 0
 
-# Nets that leave a kept module are not buffered by synthesis, and a select
-# that fans out to hundreds of pins shows nanoseconds of delay. We buffer them
-# by fanout as the layout flow does, before placement and without resizing.
-set unbuffered_worst [worst_slack -max]
-repair_design -pre_placement
-
 set report [open $::env(HK_REPORT) w]
 set path_limit 20
+set unbuffered_limit 5
 
 proc ps {seconds} {
   return [format "%.1f" [expr {$seconds * 1e12}]]
@@ -49,6 +44,30 @@ proc logic_depth {pins} {
   }
   return [dict size $cells]
 }
+
+# SETUP BEFORE FANOUT BUFFERING
+# Nets that leave a kept module are not buffered by synthesis, and a select
+# that fans out to hundreds of pins shows nanoseconds of delay. We time the
+# netlist as synthesis left it first, then buffer by fanout as the layout
+# flow does, before placement and without resizing, and time it again.
+set unbuffered_ends [find_timing_paths -path_delay max -group_path_count $unbuffered_limit \
+  -endpoint_path_count 1 -sort_by_slack]
+if {[llength $unbuffered_ends] == 0} {
+  error "no setup path found before fanout buffering"
+}
+puts $report "SECTION unbuffered"
+puts $report "worst_slack [ps [[lindex $unbuffered_ends 0] slack]]"
+puts $report "failing_endpoints [sta::endpoint_violation_count max]"
+foreach path_end $unbuffered_ends {
+  set path [$path_end path]
+  puts $report [format "path %s depth %d from %s to %s" [ps [$path_end slack]] \
+    [logic_depth [$path pins]] [get_full_name [[$path start_path] pin]] \
+    [get_full_name [$path_end pin]]]
+}
+report_checks -path_delay max -group_path_count 1 -endpoint_path_count 1 \
+  -fields {fanout} -digits 1 > $::env(HK_REPORT).unbuffered
+
+repair_design -pre_placement
 
 # SETUP, ONE PATH PER ENDPOINT
 set ends [find_timing_paths -path_delay max -group_path_count 10000000 \
@@ -111,7 +130,6 @@ dict for {unit figures} $units {
 puts $report "worst_slack [ps $worst]"
 puts $report "internal_worst_slack $internal_worst"
 puts $report "port_worst_slack $port_worst"
-puts $report "unbuffered_worst_slack [format "%.1f" $unbuffered_worst]"
 puts $report "tns [ps $tns]"
 puts $report "failing_endpoints $failing"
 puts $report "endpoints $timed"
@@ -136,6 +154,12 @@ if {$hold eq ""} {
 }
 puts $report "worst_slack [ps [$hold slack]]"
 puts $report "failing_endpoints [sta::endpoint_violation_count min]"
+
+puts $report "SECTION unbuffered_details"
+set unbuffered_file [open $::env(HK_REPORT).unbuffered r]
+puts -nonewline $report [read $unbuffered_file]
+close $unbuffered_file
+file delete $::env(HK_REPORT).unbuffered
 
 puts $report "SECTION details"
 close $report
