@@ -677,4 +677,6 @@ module hk_chol_factor
   `HK_ASSERT(EveryUpdateApplied, run_q && last_col && off_q == OFF_W'(SPLIT) |-> ghost_counts_ok)
 `endif
 
+  `HK_COVER(CholPivotClamp, pivot_take && !pivot_ok)
+
 endmodule

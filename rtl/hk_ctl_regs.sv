@@ -555,4 +555,8 @@ module hk_ctl_regs
   `HK_ASSERT(FlightNoOverflow, pop_i |-> in_flight_q != '1)
   `HK_ASSERT(IrqFollowsStatus, irq_o == $past(|(irq_status_q & irq_enable_q)))
 
+  // COVER POINTS
+  `HK_COVER(CtlQueueFullPush, push_write && push_causes[CAUSE_FULL])
+  `HK_COVER(CtlPushRejected, push_refused)
+
 endmodule

@@ -389,10 +389,18 @@ module hk_iqc
   `HK_ASSERT(SolveAllChannels, solve_done_i |-> collect_seen_d == '1)
   `HK_ASSERT(SolveValidBusy, solve_valid_i |-> solve_busy_i)
 
+  // COVER POINTS
+  `HK_COVER(IqcRejectZeroVariance, solve_valid_i && solve_i.reason == REJ_ZERO_VAR)
+  `HK_COVER(IqcRejectGain, solve_valid_i && solve_i.reason == REJ_GAIN)
+  `HK_COVER(IqcRejectDeterminant, solve_valid_i && solve_i.reason == REJ_DET)
+  `HK_COVER(IqcRejectPhase, solve_valid_i && solve_i.reason == REJ_PHASE)
   `HK_COVER(IqcSwap, swap)
   `HK_COVER(IqcOverrun, solve_done_i && pending_q && !swap)
   `HK_COVER(IqcSolveAtSwap, solve_done_i && swap)
+  `HK_COVER(IqcPendingNoChirp,
+            ingest_valid_q && ingest_channel_q == '0 && !ingest_chirp_q && pending_q)
   `HK_COVER(IqcDiscard, out_discard)
   `HK_COVER(IqcReplace, product_valid_q && out_valid_q && m_axis_tready_i)
+  `HK_COVER(IqcSequenceError, seq_error)
 
 endmodule

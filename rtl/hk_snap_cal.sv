@@ -397,4 +397,24 @@ module hk_snap_cal
   `HK_ASSERT(CalFixedLatency, valid_i |-> ##5 valid_o)
   `HK_ASSERT(CalIndexCarried, valid_i |-> ##5 index_o == $past(index_i, 5))
 
+  // ---------------------------------------------------------------------------
+  // COVER POINTS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // an exact sum below the smallest normal that rounds up to it
+  logic [PARTS-1:0] subnormal_to_normal;
+
+  always_comb begin
+    for (int unsigned part = 0; part < PARTS; part++) begin
+      subnormal_to_normal[part] = !e_special_q[part].nan && !e_special_q[part].infinite &&
+          !e_zero_q[part] && e_exp_base_q[part] == '0 && !e_kept_q[part][MAN_W-1] &&
+          part_value[part][14:0] == 15'h0400;
+    end
+  end
+
+  `HK_COVER(SnapRowNan, valid_o && (is_nan(x_o.re) || is_nan(x_o.im)))
+  `HK_COVER(SnapRowInf, valid_o && (is_inf(x_o.re) || is_inf(x_o.im)))
+  `HK_COVER(SnapCalSubnormalToNormal, valid_o && subnormal_to_normal != '0)
+`endif
+
 endmodule

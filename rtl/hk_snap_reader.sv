@@ -181,4 +181,6 @@ module hk_snap_reader
   `HK_ASSERT(RLast, r_fire |-> m_axi_rlast_i == (beat_in_burst == IN_BURST_W'(HK_BURST_BEATS - 1)))
   `HK_ASSERT(RreadyWhileReading, reads_q != '0 |-> m_axi_rready_o)
 
+  `HK_COVER(SnapReadError, r_fire && m_axi_rresp_i != RESP_OKAY)
+
 endmodule
