@@ -1,4 +1,9 @@
 // Angle chains of one lane: z file, accumulator ring and denominators.
+
+// Synthesis keeps every slice a module of its own. Flattened, the step
+// register copies of the eight slices are identical and would be merged
+// back into one register.
+(* keep_hierarchy *)
 module hk_chol_chains
   import hk_pkg::*;
 #(
