@@ -140,7 +140,9 @@ Every lane slice of the substitution (``hk_chol_chains``) keeps its own copy
 of the step registers, loaded from the sequencer's next state in
 ``hk_chol_subst``. Each z register file then takes its read address, write
 address and write mask from registers of its own lane, and no register
-drives the macros of all eight lanes.
+drives the macros of all eight lanes. The slice module carries the
+``keep_hierarchy`` attribute, because synthesis would otherwise flatten the
+slices and merge the identical copies back into one register.
 
 Denominators and records
 ------------------------
