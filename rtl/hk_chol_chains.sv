@@ -118,6 +118,7 @@ module hk_chol_chains
   logic      [CHAIN_W-1:0] build_chain_q;
   logic      [  IDX_W-1:0] build_row_q;
   logic                    build_term_odd_q;
+  logic                    build_mask_low_q;
   logic                    build_row_zero;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -128,6 +129,7 @@ module hk_chol_chains
       build_chain_q    <= '0;
       build_row_q      <= '0;
       build_term_odd_q <= 1'b0;
+      build_mask_low_q <= 1'b1;
     end else begin
       build_valid_q    <= chain_valid;
       build_opc_q      <= opc_q;
@@ -135,6 +137,7 @@ module hk_chol_chains
       build_chain_q    <= chain;
       build_row_q      <= row_q;
       build_term_odd_q <= term_q[0];
+      build_mask_low_q <= !row_q[0];
     end
   end
 
@@ -169,7 +172,9 @@ module hk_chol_chains
   assign z_value  = build_term_odd_q ? z_rdata[63:32] : z_rdata[31:0];
   assign z_we     = build_valid_q && build_opc_q == LOP_SQMAG;
   assign z_waddr  = Z_AW'({build_chain_q, build_row_q} >> 1);
-  assign z_wmask  = build_row_q[0] ? {{32{1'b1}}, 32'h0} : {32'h0, {32{1'b1}}};
+  // Each half of the write mask has a register of its own, so that no register
+  // drives all 64 mask pins of the macro.
+  assign z_wmask  = {{32{build_row_q[0]}}, {32{build_mask_low_q}}};
 
   hk_ram_1r1w #(
       .WIDTH(64),
@@ -257,6 +262,7 @@ module hk_chol_chains
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   `HK_ASSERT(KnownStep, build_valid_q |-> build_opc_q inside {LOP_NMACC, LOP_SCALE2, LOP_SQMAG})
+  `HK_ASSERT(MaskHalvesApart, build_mask_low_q != build_row_q[0])
   `HK_ASSERT(DenChainInRange, den_back |-> res_i.dest[DEST_INDEX_W-1:0] < DEST_INDEX_W'(C))
 
 `ifndef SYNTHESIS
