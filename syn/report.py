@@ -178,7 +178,6 @@ def main():
     print(f"SETUP worst slack {setup['worst_slack']:.1f} ps after "
           f"repair_design -pre_placement, "
           f"TNS {setup['tns']:.1f} ps, "
-          f"TNS {setup['tns']:.1f} ps, "
           f"{int(setup['failing_endpoints'])} of {int(setup['endpoints'])} endpoints failing")
     print(f"SETUP between registers {figure(setup['internal_worst_slack'])}, "
           f"from or to ports {figure(setup['port_worst_slack'])}")

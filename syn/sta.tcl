@@ -55,14 +55,20 @@ set unbuffered_ends [find_timing_paths -path_delay max -group_path_count $unbuff
 if {[llength $unbuffered_ends] == 0} {
   error "no setup path found before fanout buffering"
 }
-puts $report "SECTION unbuffered"
-puts $report "worst_slack [ps [[lindex $unbuffered_ends 0] slack]]"
-puts $report "failing_endpoints [sta::endpoint_violation_count max]"
+# read the paths before any further timing query, which frees them
+set unbuffered_worst [ps [[lindex $unbuffered_ends 0] slack]]
+set unbuffered_lines {}
 foreach path_end $unbuffered_ends {
   set path [$path_end path]
-  puts $report [format "path %s depth %d from %s to %s" [ps [$path_end slack]] \
+  lappend unbuffered_lines [format "path %s depth %d from %s to %s" [ps [$path_end slack]] \
     [logic_depth [$path pins]] [get_full_name [[$path start_path] pin]] \
     [get_full_name [$path_end pin]]]
+}
+puts $report "SECTION unbuffered"
+puts $report "worst_slack $unbuffered_worst"
+puts $report "failing_endpoints [sta::endpoint_violation_count max]"
+foreach line $unbuffered_lines {
+  puts $report $line
 }
 report_checks -path_delay max -group_path_count 1 -endpoint_path_count 1 \
   -fields {fanout} -digits 1 > $::env(HK_REPORT).unbuffered
