@@ -124,8 +124,10 @@ two products:
 Status bits
 ~~~~~~~~~~~
 
-Each lane result carries three status bits, each the OR over the two real
-units.
+Each lane result carries two status bits, each the OR over the two real
+units. There is no overflow status. Two binary16 products are below
+``2^33``, far under half an ulp of the largest binary32 value, so finite
+terms never round to infinity.
 
 .. list-table::
    :header-rows: 1
@@ -135,11 +137,6 @@ units.
    * - invalid
      - a product is zero times infinity, or the terms include infinities of
        opposite signs (NaN operands alone do not set it)
-   * - overflow
-     - no term is infinite or NaN and the rounded result is infinite. Two
-       binary16 products are below ``2^33``, far under half an ulp of the
-       largest binary32 value, so no lane operation can set it. It is kept
-       so that the status format does not depend on the operand widths.
    * - nan
      - the result is NaN
 
@@ -376,8 +373,8 @@ flags are:
      - ``lane_invalid``
      - a lane operation of the request set its invalid status
    * - 6
-     - ``lane_overflow``
-     - a lane operation of the request set its overflow status
+     - reserved
+     - never, reads as zero
    * - 7
      - ``lane_nan``
      - a lane operation of the request returned NaN
@@ -447,7 +444,8 @@ loaded with it when a covariance starts.
 Latency bound
 ~~~~~~~~~~~~~
 
-With the ring not full and the write channel ready, the cycles from the R
+With the ring not full, the write channel ready and the write response of
+the previous record back within 64 cycles of its WLAST, the cycles from the R
 beat with RLAST of a request's last burst to the W beat with WLAST of its
 record are at most
 
@@ -455,8 +453,10 @@ record are at most
 HK_FB_CYCLES + HK_CHOL_CYCLES + HK_SUB_CYCLES + HK_SPEC_CYCLES +
 HK_WRITE_CYCLES``
 
-The same formula holds at proof size with the proof-size constants. The
-requirement is 4,600 cycles at production size, and a request period of
+The write response matters because the writer has one record in flight, so
+a late response holds the next record's address. That record's credit then
+returns late, which can hold the covariance start of a later request. The same formula holds at proof size with the proof-size
+constants. The requirement is 4,600 cycles at production size, and a request period of
 4,800 cycles with a full queue, a 64-cycle memory and four reads
 outstanding.
 

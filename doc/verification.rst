@@ -73,11 +73,12 @@ The scripts beside the package are run from the repository root:
 
 The self-tests compare the real unit with SoftFloat's binary32 ``mulAdd``
 (``softfloatpy``) on 40,000 cases whose second product is -0, including the
-invalid and overflow flags, and with an independent Fraction evaluation on
-20,000 cases with two products. ``RECIP`` is compared with SoftFloat's
-division, and ``RSQRT`` is checked to lie within half an ulp of the exact
-value by squaring the rounding interval bounds. ``H`` and ``F`` are compared
-with SoftFloat for every binary16 code and 20,000 binary32 values.
+invalid flag and the absence of an overflow flag, and with an independent
+Fraction evaluation on 20,000 cases with two products. ``RECIP`` is compared
+with SoftFloat's division, and ``RSQRT`` is checked to lie within half an
+ulp of the exact value by squaring the rounding interval bounds. ``H`` and
+``F`` are compared with SoftFloat for every binary16 code and 20,000
+binary32 values.
 
 Precision study
 ---------------
@@ -163,9 +164,10 @@ below.
    * - a pivot clamped to the floor ``2^-126``
      - follows from the row above: a zero row, a negative or zero
        ``lambda`` or a NaN load gives no peaks
-   * - ``lane_overflow``
-     - cannot be set by any operand, because two binary16 products cannot
-       lift a finite binary32 addend past the overflow threshold
+   * - record flag bit 6
+     - reserved and zero. No lane operation can overflow, because two
+       binary16 products cannot lift a finite binary32 addend past the
+       overflow threshold
    * - chirp bit of ``tuser`` on a channel other than 0
      - zero, since the marker is ignored there
    * - a solved set in which every channel is rejected
@@ -234,6 +236,261 @@ use the model's files.
      - corrected stream bit for bit, image rejection, W = 18, reject reasons,
        missing chirp marker, window size changes, sequence errors,
        backpressure and resets
+
+Coverage
+--------
+
+``make test`` builds every testbench with Verilator's ``--coverage-line``
+and ``--coverage-user`` and leaves one ``coverage.dat`` per test in its
+build folder, so the same build and the same run on the same fixed seeds
+serve both targets. ``make coverage`` runs ``scripts/coverage.py``, which
+merges the files of the tests that passed with ``verilator_coverage
+--write``, writes annotated sources to ``build/coverage/annotated`` and the
+missed points to ``build/coverage/missed.txt``, and prints lines and
+branches per unit and for the whole of ``rtl/``. A test whose data is
+missing, or older than a file of its file list, its options, the vector
+files or ``scripts/run_test.sh``, is run again first. The data of a failing test is left out, and a failing test that
+``dv/tb/tests.list`` does not mark ``known`` fails the target. Only points in
+``rtl/`` count. The target is 90 % of lines and 90 %
+of branches over ``rtl/``, and the target fails when either is below.
+
+What is counted
+~~~~~~~~~~~~~~~
+
+Verilator 5.052 with ``--coverage-line`` puts a counter on every statement
+block of procedural code (``always``, ``initial``, functions and tasks), on
+every arm of an ``if`` and of a ``case``, and on both arms of every ``?:``
+in procedural code and continuous assignments. Some arms are reported with
+the type ``line`` and some with ``branch``, so the script does not use
+Verilator's own two totals but counts as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Counted
+     - Hit when
+   * - line
+     - each source line of ``rtl/`` that a counter's line range names, once
+     - every counter whose range names the line counted at least once
+   * - branch
+     - each arm of an ``if``, including the implied ``else`` of an ``if``
+       without one, each item of a ``case`` including ``default``, and each
+       arm of a ``?:``
+     - its counter counted at least once
+
+Counts of every instance and every test are added, so a point is hit when
+any instance in any test reached it. A ``case`` without ``default`` has no
+counter for the values it leaves out. Declarations and continuous
+assignments without ``?:`` carry no counter. Code that no build elaborates
+(a ``generate`` branch for other parameters, or the ``HK_SYNTH_MACROS``
+branch of the RAM wrappers) has no counters and is not seen at all.
+Expression, toggle and state machine coverage are not measured.
+
+Verilator 5.052 miscounts functions that use ``return``. An ``if`` arm whose
+body ends in ``return`` gets a counter that stays at zero however often the
+arm runs, and other statements and arms of such a function often get no counter at all.
+A small function called twenty times shows it. Those arms are listed as
+``uncounted`` exclusions, and the rest of such a function is not measured.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is one line of ``dv/coverage/exclusions.tsv`` with six
+tab-separated fields: the file, an anchor text that must occur on exactly
+one line of it, the end of the range (a line count, or a text that ends it
+at the next line holding it), the arms it takes (``all`` or Verilator's arm
+names such as ``if``, ``else`` or ``case``), the kind and the reason. A
+counter is left out when all the lines it names lie in the range and its arm
+is one of those taken. The RTL carries no coverage pragma.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Code
+     - Counters
+   * - ``checker``
+     - ghost state under ``ifndef SYNTHESIS`` that only assertions and cover
+       points read
+     - may be hit
+   * - ``elaboration``
+     - constant functions that compute parameter tables
+     - must read zero
+   * - ``unreachable``
+     - arms that the design's own rules never reach, such as the
+       ``default`` of a case that lists every state
+     - must read zero
+   * - ``uncounted``
+     - arms that Verilator cannot count (below)
+     - must read zero
+
+A counter of the last three kinds that was hit makes the target fail,
+because its reason would then be wrong. The target also fails when an
+anchor is not found exactly once, when an exclusion takes no counter and
+when the exclusions take every counter of a file.
+
+The ``default`` of a next-state case in combinational logic counts as hit,
+because the state register holds a random value before the first reset. The
+nonfinite-D guard of the corrector solver is not excluded. A nonfinite D
+cannot arise from 16-bit samples, but the ``sfu`` unit test forces the
+solver's D and root registers to reach both reject arms.
+
+Cover points
+~~~~~~~~~~~~
+
+The units state their cover points with ``HK_COVER``, which becomes a
+``cover property`` in simulation. Verilator counts them with
+``--coverage-user``, as it does the bins of a ``covergroup``. ``make
+coverage`` prints every cover point found in the data with its hit count,
+and fails when a point of the table below is not in the data, when a point
+in the data is not in the table or has no label, and when a point has no
+hits. A point without hits passes only when the known issues of
+``README.md`` have a line that begins ``Cover point`` and names it in
+backquotes, followed by the reason. A point so named that is hit fails too,
+so that the list stays true.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Unit
+     - Feature or corner
+   * - ``CfmaSubnormalOperand``
+     - ``hk_cfma``
+     - a lane multiplicand is a binary16 subnormal
+   * - ``CfmaCancelZero``
+     - ``hk_cfma``
+     - a lane sum cancels exactly and gives +0
+   * - ``CovStartOnRelease``
+     - ``hk_cov``
+     - a covariance starts in the cycle the lanes are released by the
+       previous request
+   * - ``CovScaleInvalid``
+     - ``hk_cov``
+     - the largest loaded diagonal is not finite and positive
+       (``scale_invalid``)
+   * - ``CovLaneNan``
+     - ``hk_cov``
+     - a covariance lane operation returns NaN (row with NaN or infinity)
+   * - ``CholPivotClamp``
+     - ``hk_chol``
+     - a pivot below ``2^-28``, nonpositive or NaN is clamped to the loading
+       floor (``pivot_clamp``)
+   * - ``SpecDenNan``
+     - ``hk_spec``
+     - a Capon denominator is NaN (``den_nan``)
+   * - ``SpecFourPeaks``
+     - ``hk_spec``
+     - a spectrum has four or more peaks, so all peak slots are used
+   * - ``SnapReadError``
+     - ``hk_snap``
+     - a row beat answers with a response other than OKAY (``read_error``)
+   * - ``SnapRowNan``
+     - ``hk_snap``
+     - a calibrated row element has a NaN part (``row_nonfinite``)
+   * - ``SnapRowInf``
+     - ``hk_snap``
+     - a calibrated row element has an infinite part (``row_nonfinite``)
+   * - ``SnapCalSubnormalToNormal``
+     - ``hk_snap``
+     - a calibration sum below the binary16 normal range rounds up to a
+       normal value
+   * - ``CtlQueueFullPush``
+     - ``hk_ctl``
+     - a push is written while the request queue is full
+   * - ``CtlPushRejected``
+     - ``hk_ctl``
+     - a push is refused with PSLVERR
+   * - ``WriterRingFull``
+     - ``hk_ctl``
+     - a record waits because the host result ring is full
+   * - ``WriterWriteError``
+     - ``hk_ctl``
+     - a record write answers with a response other than OKAY
+   * - ``IqcSequenceError``
+     - ``hk_iqc``
+     - a sample arrives on a channel other than the expected one
+   * - ``IqcDiscard``
+     - ``hk_iqc``
+     - a sample reaches the output stage while the previous beat is held
+       and is discarded
+   * - ``IqcRejectZeroVariance``
+     - ``hk_iqc``
+     - the solver rejects a channel with ``REJ_ZERO_VAR``
+   * - ``IqcRejectGain``
+     - ``hk_iqc``
+     - the solver rejects a channel with ``REJ_GAIN``
+   * - ``IqcRejectDeterminant``
+     - ``hk_iqc``
+     - the solver rejects a channel with ``REJ_DET``
+   * - ``IqcRejectPhase``
+     - ``hk_iqc``
+     - the solver rejects a channel with ``REJ_PHASE``
+   * - ``IqcSwap``
+     - ``hk_iqc``
+     - a pending set moves to the active registers at a chirp marker
+   * - ``IqcPendingNoChirp``
+     - ``hk_iqc``
+     - a set stays pending across channel 0 samples without a chirp marker
+   * - ``IqcOverrun``
+     - ``hk_iqc``
+     - a set is solved while another is pending (sticky overrun)
+   * - ``ResetMidRequest``
+     - top-level testbench
+     - the block is reset while a request is queued or in flight
+
+Results
+~~~~~~~
+
+The figures below are from one ``make test`` and ``make coverage`` run of
+all 24 tests on fixed seeds. Before the exclusions the totals were 94.8 % of
+lines and 96.5 % of branches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``hk_ctl``
+     - 285 of 285
+     - 140 of 140
+   * - ``hk_snap``
+     - 325 of 325
+     - 97 of 97
+   * - ``hk_cov``
+     - 381 of 381
+     - 167 of 167
+   * - ``hk_cfma``
+     - 177 of 177
+     - 56 of 56
+   * - ``hk_chol``
+     - 377 of 377
+     - 154 of 154
+   * - ``hk_spec``
+     - 185 of 185
+     - 82 of 82
+   * - ``hk_sfu``
+     - 438 of 441
+     - 220 of 221
+   * - ``hk_iqc``
+     - 200 of 200
+     - 70 of 70
+   * - shared files (``hk_pkg``, RAM wrappers, ``hk_fp_round``,
+       ``hk_rst_sync``)
+     - 99 of 101
+     - 34 of 34
+   * - ``rtl/`` (``hk_rsp`` has no counter)
+     - 2,467 of 2,472 (99.8 %)
+     - 1,020 of 1,021 (99.9 %)
+
+Two points were missed. The solver never met a D that is negative after
+the roundings of ``vI``, ``vQ`` and ``c`` (Solver, step 6), and the package
+function ``hk_f32_is_finite`` has no caller. Nine cover points of the table
+were in the data, each hit. The other seventeen were not yet in the design
+or the top-level testbench, and five cover points of ``hk_iqc`` had labels
+outside the table, so the cover point part of the target failed.
 
 Mutants
 -------
@@ -336,7 +593,7 @@ Unit vectors
      - ``opc x y e result status``, with ``opc`` the ``lane_opc_e`` value,
        complex binary16 ``x`` and ``y`` (8 digits, real part low), complex
        binary32 ``e`` and ``result`` (16 digits, real part low) and
-       ``status`` as ``{nan, overflow, invalid}``
+       ``status`` as ``{nan, invalid}``
    * - ``sfu.txt``
      - ``op x result``, ``op`` 0 for ``RECIP`` and 1 for ``RSQRT``
    * - ``cal.txt``
@@ -406,13 +663,17 @@ the block with SymbiYosys at the proof size (``HK_PROOF_SIZE``: four-element
 subarrays, two lanes, eight angles). Each proof is one file
 ``dv/formal/NAME.sby`` and a harness ``dv/formal/fv_UNIT.sv`` that
 instantiates a single unit, assumes reset in the first cycle and adds ghost
-logic. Yosys reads the sources with ``read_slang -DHK_FORMAL
+logic. One proof, ``top_order``, takes the whole of ``hk_rsp`` instead (see
+Whole-top proof below). Yosys reads the sources with ``read_slang -DHK_FORMAL
 -DHK_PROOF_SIZE``, so the units' one-expression ``HK_PROVE`` lines are proved
 together with the harness properties, while ``HK_ASSERT`` stays with
 simulation. ``make formal`` runs ``scripts/run_formal.sh``, which starts every
 proof at once (eight jobs, work folders in the build folder), prints one line
 per proof with its engine and bound and ends with ``N passed, N failed``. A
-proof that ends undecided or with an error is counted as failed.
+proof that ends undecided or with an error is counted as failed. A bounded
+proof (``mode bmc``) must state the depth it needs in a line ``# required
+depth N`` of its file, and it is counted as failed when it has none or its
+depth is below it.
 
 An input that the harness does not drive is free in every cycle, so operand
 values, table words, solver outputs and special-function results take any
@@ -516,9 +777,21 @@ name internal registers and must follow when those are renamed.
      - smtbmc yices
      - unbounded, k-induction depth 8
      - 12 s
+   * - ``top_order``
+     - ``hk_rsp``
+     - Every accepted push gives exactly one record, records leave in push
+       order, each record's WLAST comes within ``HK_LATENCY_BOUND`` of its
+       row's last R beat, and while requests are outstanding a record leaves
+       at least every ``PROGRESS_BOUND`` cycles (below).
+     - smtbmc yices
+     - unbounded, k-induction depth 8
+     - 42 s
 
 The times are wall-clock seconds of one ``make formal`` run with all nine
-proofs in parallel on eight cores, 1 minute 40 seconds in all.
+proofs in parallel on eight cores, 1 minute 40 seconds in all. ``top_order`` was added later and timed in a run of
+``scripts/run_formal.sh`` with ``FORMAL_JOBS=2`` (two proofs at a time, on
+eight cores shared with other builds), in which all ten proofs passed in
+about 4 minutes and the others took between 3 and 211 seconds.
 
 Accumulation order
 ~~~~~~~~~~~~~~~~~~
@@ -571,10 +844,9 @@ shows it on ``row_ctx_o``, ``cov_timing`` in the hand-over context,
 ``writer_timing`` in the first write beat. Each unit holds one request at a
 time except the two buffers of ``hk_snap``, whose pop rule keeps only one row
 fetched or offered, and the record FIFO of the writer, proved to keep order.
-We did not prove the tag path through ``hk_rsp`` as one model. One request
-at the proof size takes about 600 cycles from push to record, and a bounded
-check of the covariance unit alone reached only about 70 cycles in four
-minutes, so a check of the whole top to that depth does not fit the run time.
+The whole-top proof ``top_order`` now proves the order at the ports of
+``hk_rsp`` with every unit in place, so the chain above is no longer the
+only argument.
 
 Latency bound
 ~~~~~~~~~~~~~
@@ -589,7 +861,7 @@ phase proofs. At the proof size the constants are:
      - Cycles
      - Proof
    * - last R beat to row offered, ``HK_CAL_CYCLES``
-     - 13, exactly
+     - 16, exactly
      - ``snap_timing``
    * - row offered to covariance start, ``HK_FETCH_LEAD``
      - below 192
@@ -607,7 +879,7 @@ phase proofs. At the proof size the constants are:
      - at most 8
      - ``writer_timing``
    * - total, ``HK_LATENCY_BOUND``
-     - at most 579
+     - at most 582
      -
 
 The second row composes three proofs. A row is fetched only when
@@ -622,6 +894,133 @@ specification's conditions: a free result credit (the ring not full), AWREADY
 and WREADY high, and the write response of the previous record received
 before the next record is ready. Every proof in the table is unbounded, so
 no depth limits the bound.
+
+``top_order`` proves the same bound at the ports of the whole block, with
+the real neighbours in place of the assumptions at each unit boundary. The
+composition above remains the explanation of where the cycles go, and its
+conditions are the conditions of the whole-top property. The whole-top
+proof adds one that the specification's Latency bound section does not
+state: the write response of a record must come in time, which we take as 64
+cycles. Without it the writer holds the next record, and with it the credit
+of the request behind.
+
+Whole-top proof
+~~~~~~~~~~~~~~~
+
+The harness ``dv/formal/fv_top.sv`` instantiates ``hk_rsp`` at the proof size
+together with the property module ``dv/formal/fv_top_check.sv``. The module
+has inputs only: port signals of the block, its internal reset and the ring
+space decision of the result writer. ``dv/formal/fv_top_bind.sv`` binds the
+same module into ``hk_rsp`` in the ``top_proof`` test, where Verilator checks
+the same ``HK_PROVE`` lines. Its ghost logic counts accepted pushes (a
+``REQ_PUSH`` write that completes without PSLVERR), rows (the R beat with
+RLAST of a row's last burst) and records (the W beat with WLAST), each on 16
+bits like the tag, and measures the age of every row whose record has not
+left.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``RecordInPushOrder``
+     - the first beat of the n-th record since reset carries tag n (modulo
+       2^16), the tag of the n-th accepted push
+   * - ``RecordOfPushedRequest``
+     - a record leaves only while an accepted push has no record yet
+   * - ``RecordOfFetchedRow``
+     - a record leaves only for a row that has arrived
+   * - ``RowOfPushedRequest``
+     - a row arrives only for an accepted push
+   * - ``RowsInFlight``
+     - at most three rows are between their last beat and their record
+   * - ``RecordWithinBound``
+     - the WLAST of a row's record comes at most ``HK_LATENCY_BOUND`` (582)
+       cycles after the row's last R beat
+   * - ``RecordForEveryPush``
+     - while a push has no record, a record leaves within ``PROGRESS_BOUND``
+       (778) cycles of the previous record, or of the push if the block was
+       empty
+
+The first four say that records are the accepted pushes, each once, in push
+order. The last two say that each of them gets its record. ``PROGRESS_BOUND``
+is 4 cycles from push to pop, 64 for the read address and 64 for each of the
+two beats, and then ``HK_LATENCY_BOUND``.
+
+The two time bounds hold under conditions, which are checked and not
+assumed. Once a condition fails they are not checked again until the next
+reset, because a late record keeps its credit and delays the requests behind
+it. The order and count properties hold without them. Since reset:
+
+* AWREADY is high whenever AWVALID is, and WREADY whenever WVALID is;
+* the ring is not full while the writer is idle;
+* a write response comes within 64 cycles of BREADY;
+* ARREADY comes within 64 cycles of ARVALID, and while a burst is
+  outstanding an R beat comes at least every 64 cycles.
+
+The first two are the specification's, the memory limits are those of its
+64-cycle memory.
+
+The harness assumes only the protocols and the reset:
+
+* reset in the first cycle, with the AXI subordinate reset with the block;
+* APB4, setup before access, signals stable until PREADY and PENABLE low
+  after a completed transfer. Addresses, data, strobes and timing are free,
+  so the host may push, be refused, write the ring registers, access tables
+  and change the corrector settings at any time;
+* AXI4 reads, R beats only for an accepted burst, on ID 0, with RLAST on the
+  last beat of each burst, and RVALID, RLAST and RRESP held until accepted;
+* AXI4 writes, a response only for a burst whose address and last beat were
+  accepted, on ID 0, held until accepted;
+* ready signals, gaps, data and responses (errors too) are otherwise free, as
+  are the ADC inputs and the stream sink.
+
+The proof script cuts the arithmetic that feeds no control. Every phase has a
+fixed length whatever the data, so no cut value reaches a state machine,
+counter, valid, owner, destination or tag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cut
+     - What becomes free
+   * - ``hk_cfma_real``
+     - lane result values and status bits (valid, owner and destination are
+       the lane's own pipeline)
+   * - ``hk_cov_fadd``, ``hk_cov_fmul``, ``hk_fp_round``
+     - the binary32 sums, products and roundings of averaging, loading and
+       peak powers
+   * - ``res_o`` of ``hk_sfu_recip``
+     - reciprocal and root values (the valid and requester tag stay real)
+   * - ``x_o``, ``nonfinite_o`` of ``hk_snap_cal``
+     - calibrated elements
+   * - peak list and ``den_nan_o`` of ``hk_spec_peaks``
+     - peaks (a free peak valid only drops reciprocal issues from their
+       fixed slots, the scan counter stays real)
+   * - ``hk_sfu_solver``
+     - the corrector solver, whose rsqrt requests are then free in every
+       cycle
+   * - ``hk_iqc``
+     - the corrector, which meets the request path only in the register
+       block and the solver
+
+The solver issues only in cycles that neither ``hk_chol`` nor ``hk_spec``
+uses, so free solver requests cover a solver that asks in every cycle and
+cannot move a request-path result.
+
+The properties alone are not inductive. The harness adds 44 strengthening
+assertions, proved with them. Counts of the hand-overs between units (pops,
+covariance starts, Cholesky starts, last denominators, records ready) tie
+the request that each unit holds to its tag. The phase counter of the unit
+that holds a request gives its time since the covariance start, and the age
+of the request is at most ``HK_FETCH_LEAD`` more. Before the start the fetch
+gate keeps age plus lane countdown within ``HK_FETCH_LEAD``. Under the
+conditions a record leaves three cycles after it is ready, and the writer
+and the credits are free long before the next record. These assertions name
+internal registers and must follow when those are renamed. We first ran abc
+pdr on the properties alone, which had not finished after 15 minutes, and a
+bounded check, which reached about 85 cycles in ten minutes against about
+750 needed for two requests, so neither is kept.
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -662,6 +1061,19 @@ repository holds none of these changes.
    * - ``writer_timing``
      - WVALID is not raised when a record starts
      - fails at step 5
+   * - ``top_order``
+     - a fetch starts without a queued request
+     - fails at step 6
+   * - ``top_order``
+     - the fetch gate admits ``HK_FETCH_LEAD + 40``
+     - induction fails
+   * - ``top_order``
+     - the writer reads its record FIFO at the write pointer
+     - induction fails
+
+In simulation, ``RecordWithinBound`` tightened to 400 cycles on a copy of
+the property module fails in ``top_proof``, whose directed script reaches
+494 cycles.
 
 Not proved
 ~~~~~~~~~~
@@ -671,6 +1083,10 @@ Not proved
 * The lane proof covers timing and tags, not the value of a result. Whether
   a result depends only on its own operation was tried as a bounded
   comparison of two lanes and did not finish in ten minutes.
-* The tag path through ``hk_rsp`` as one model, as said above.
-* The harness properties are run by SymbiYosys only. They are not run in
-  Verilator, and only the units' ``HK_PROVE`` lines run in both.
+* The whole-top proof runs at the proof size only, with the corrector and
+  the arithmetic cut as listed under Whole-top proof. Its time bounds hold
+  under the conditions listed there, and a reset in mid-operation is not
+  covered.
+* The unit harness properties are run by SymbiYosys only. They are not run
+  in Verilator, and only the units' ``HK_PROVE`` lines and the whole-top
+  properties of ``fv_top_check`` run in both.
