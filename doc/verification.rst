@@ -436,6 +436,13 @@ so that the list stays true.
    * - ``IqcOverrun``
      - ``hk_iqc``
      - a set is solved while another is pending (sticky overrun)
+   * - ``IqcSolveAtSwap``
+     - ``hk_iqc``
+     - a set is solved in the cycle of a swap, so it becomes pending after
+       the older set has moved and is not an overrun
+   * - ``IqcReplace``
+     - ``hk_iqc``
+     - a held output beat leaves in the cycle a new sample is loaded
    * - ``ResetMidRequest``
      - top-level testbench
      - the block is reset while a request is queued or in flight
