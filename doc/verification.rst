@@ -509,6 +509,13 @@ so that the list stays true.
    * - ``IqcOverrun``
      - ``hk_iqc``
      - a set is solved while another is pending (sticky overrun)
+   * - ``IqcSolveAtSwap``
+     - ``hk_iqc``
+     - a set is solved in the cycle of a swap, so it becomes pending after
+       the older set has moved and is not an overrun
+   * - ``IqcReplace``
+     - ``hk_iqc``
+     - a held output beat leaves in the cycle a new sample is loaded
    * - ``TopResetMidRequest``
      - top-level testbench
      - ``rst_ni`` falls while a request is queued or in flight, seen at the
@@ -790,7 +797,7 @@ name internal registers and must follow when those are renamed.
        chirp-marked channel 0 sample is in the input register, and then
        become the pending set if the solver accepted that channel.
        ``pending_o`` follows the model. The solver side is free. The unit's
-       ``p_swap_only_at_chirp`` is included.
+       ``ActiveSetOnlyAtChirp`` is included.
      - smtbmc yices
      - unbounded, k-induction depth 3
      - 29 s
