@@ -480,10 +480,6 @@ package hk_pkg;
     return (a[30:23] == 8'hff) && (a[22:0] != 0);
   endfunction
 
-  function automatic logic hk_f32_is_finite(input f32_t a);
-    return a[30:23] != 8'hff;
-  endfunction
-
   function automatic logic hk_f16_is_finite(input f16_t a);
     return a[14:10] != 5'h1f;
   endfunction
