@@ -387,6 +387,11 @@ is one of those taken. The RTL carries no coverage pragma.
      - ghost state under ``ifndef SYNTHESIS`` that only assertions and cover
        points read
      - may be hit
+   * - ``forced``
+     - guards kept on a value that feeds the design but that no input
+       reaches, tested only by forcing a register in a unit test (the
+       solver's check of a nonfinite ``rsqrt(D)``)
+     - may be hit
    * - ``elaboration``
      - constant functions that compute parameter tables
      - must read zero

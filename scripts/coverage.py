@@ -14,8 +14,10 @@ PLAN = ROOT / "doc/verification.rst"
 README = ROOT / "README.md"
 UNITS = ["hk_ctl", "hk_snap", "hk_cov", "hk_cfma", "hk_chol", "hk_spec", "hk_sfu", "hk_iqc"]
 BRANCH_KINDS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
-# checker code may be hit, a counter of the other kinds must read zero
-KINDS = ("checker", "unreachable", "elaboration", "uncounted")
+# checker code and guards that a unit test reaches only by forcing a register
+# may be hit, a counter of the other kinds must read zero
+KINDS = ("checker", "forced", "unreachable", "elaboration", "uncounted")
+MAY_HIT = ("checker", "forced")
 TARGET = 90.0
 
 
@@ -236,7 +238,7 @@ def main():
     for rule in rules:
         if rule["points"] == 0:
             failures.append(f"exclusion at {rule['where']} matches no coverage point")
-        if rule["kind"] != "checker" and rule["hits"]:
+        if rule["kind"] not in MAY_HIT and rule["hits"]:
             failures.append(f"exclusion at {rule['where']} is marked {rule['kind']} but was hit "
                             f"{rule['hits']} times")
         if rule["file"] not in lines:
