@@ -236,6 +236,79 @@ use the model's files.
      - corrected stream bit for bit, image rejection, W = 18, reject reasons,
        missing chirp marker, window size changes, sequence errors,
        backpressure and resets
+   * - ``top_arith``
+     - at proof size, the requests of ``dv/tests/cases/top_arith.txt``:
+       calibrated parts whose exact value lies below 2^-14 and rounds to a
+       normal number, exact cancellation to +0 in calibration, in
+       covariance chains and in mirror pairs, a NaN and the largest
+       binary16 value in a steering vector (a NaN and an infinite
+       denominator), bit for bit with and without backpressure, and each
+       alone in the same number of cycles
+   * - ``top_reset``
+     - at proof size, a reset at five points of a request (right after the
+       push, during the row reads, during the lane work, with a record held
+       by WREADY, between WLAST and the write response), an APB write and an
+       ADC sample in the first cycle out of reset, then a request from the
+       address written there, bit for bit
+   * - ``top_irq_race``
+     - at proof size, a write of one to ``DONE`` and ``WRITE_ERR`` timed so
+       that a record's write response falls before, in and after its setup
+       cycle. The bits must stay set exactly when the response is not before
+       that cycle, and ``irq_o`` must rise two cycles after a response or
+       after the setup cycle of a write that enables a set bit, and fall two
+       cycles after the setup cycle of a clearing write
+   * - ``top_apb``
+     - at proof size, writes with partial strobes to every writable
+       register, ``TAB_DATA``, ``IRQ_STATUS`` and ``REQ_PUSH`` (PSLVERR, no
+       effect, no push and no refused push), ``WLOG`` on both sides of its
+       limits, and accesses with ``PPROT`` set and address bits 1:0 nonzero,
+       ending with a request staged that way, bit for bit
+   * - ``top_ring``
+     - at proof size, a full ring reached through the 16-bit wrap of
+       ``RING_RD`` (0xfffd with four records, 0xffff with one), the writer
+       waiting, ``STATUS`` with requests queued and in flight behind it,
+       and the release with ring addresses modulo the ring size, then
+       DECERR on a row beat and on a record, which must act as SLVERR does
+   * - ``top_queue_race``
+     - at proof size, a push into the full queue and a ``STATUS`` read
+       swept cycle by cycle across the pop that a ``RING_RD`` write sets
+       off, in trials that repeat cycle for cycle from reset. A push must
+       be refused for a full queue exactly when the read in the same setup
+       cycle shows the queue full, and accepted once the row is read
+   * - ``top_shared``
+     - at proof size, the ``iqc_reject`` stream while every distinct request
+       of the directed script is pushed again and again, so the solver
+       shares the special-function unit with the Cholesky and spectrum
+       units, with beats, register checkpoints and records against the
+       model
+   * - ``iqc_top_reject``
+     - at proof size, four windows of 2^14 frames with every reject reason,
+       x_Q exactly twice and exactly half of x_I (passing the gain check
+       with a zero determinant), x_Q a rounded multiple of x_I whose
+       rounded determinant is negative, a set with every channel rejected that
+       swaps in with an empty mask, sets that change only the even and then
+       only the odd channels, a chirp marker on channel 9 before each swap,
+       one swap with correction off that shows once it is on again,
+       and a reset with a set pending, after which a marker swaps nothing,
+       with every beat and checkpoint against the model
+   * - ``iqc_top_race``
+     - at proof size, two windows of 2^14 frames so that the second set is
+       solved while the first is pending, and a chirp marker placed one
+       cycle before, in, one and two cycles after the cycle of that solve,
+       which first runs measure from ``irq_o`` and from ``IQC_WINDOWS`` read
+       in every cycle around it, and must agree. A marker up to the
+       solve swaps the first set and leaves the second pending without
+       overrun, and a later one swaps the second after its overrun
+       (interface, Where requests meet)
+
+The generator of ``host_arith`` checks on the model's intermediate values
+that each request of ``top_arith.txt`` meets the corners its ``expect``
+lines name, so a change of the model or of a case that loses a corner stops
+``make vectors``. It also checks that the record changes when any
+calibrated part that rounds up to a normal number is taken one step lower,
+so the test sees each of those roundings. The sign of an exact zero does
+not reach the record, because every later sum that takes it has a nonzero
+term, so only the model's own check shows that the cancellations give +0.
 
 Coverage
 --------
@@ -313,6 +386,11 @@ is one of those taken. The RTL carries no coverage pragma.
    * - ``checker``
      - ghost state under ``ifndef SYNTHESIS`` that only assertions and cover
        points read
+     - may be hit
+   * - ``forced``
+     - guards kept on a value that feeds the design but that no input
+       reaches, tested only by forcing a register in a unit test (the
+       solver's check of a nonfinite ``rsqrt(D)``)
      - may be hit
    * - ``elaboration``
      - constant functions that compute parameter tables
@@ -436,9 +514,19 @@ so that the list stays true.
    * - ``IqcOverrun``
      - ``hk_iqc``
      - a set is solved while another is pending (sticky overrun)
-   * - ``ResetMidRequest``
+   * - ``IqcSolveAtSwap``
+     - ``hk_iqc``
+     - a set is solved in the cycle of a swap, so it becomes pending after
+       the older set has moved and is not an overrun
+   * - ``IqcReplace``
+     - ``hk_iqc``
+     - a held output beat leaves in the cycle a new sample is loaded
+   * - ``TopResetMidRequest``
      - top-level testbench
-     - the block is reset while a request is queued or in flight
+     - ``rst_ni`` falls while a request is queued or in flight, seen at the
+       ports as an accepted ``REQ_PUSH`` write whose record has no write
+       response yet (``top_reset`` also checks that each of its resets hits
+       it)
 
 Results
 ~~~~~~~
@@ -525,8 +613,10 @@ Host scripts
 ~~~~~~~~~~~~
 
 ``host_accept.txt`` pushes the 500 precision trials in order into a
-512-record ring. ``host_directed.txt`` covers reset values, unmapped and
-read-only accesses, table index checks, refused pushes, table and ring
+512-record ring. ``host_arith.txt`` (proof size only) pushes the requests
+of ``dv/tests/cases/top_arith.txt`` one at a time, each with its own
+calibration and steering tables. ``host_directed.txt`` covers reset values,
+unmapped and read-only accesses, table index checks, refused pushes, table and ring
 accesses while busy, the corner rows, a full ring, a write error, a full
 queue and a push that straddles a reset. A script starts right after reset
 with an empty memory and an undefined steering table. Each script ``NAME``
@@ -654,6 +744,10 @@ discards a window by clearing the estimation enable, misses chirp markers
 while a set is pending (overrun), stalls the sink, and ends with a reset in
 mid-window. ``--iqc-acceptance`` adds ``iqc_accept_*`` files in the same
 format for the 2^16-sample image-rejection case.
+``dv/tb/gen_top_vectors.py`` writes ``iqc_w18_*`` and ``iqc_reject_*`` in
+the same format, and for ``iqc_top_race`` the samples of two windows
+(``iqc_race_samples.txt``) and the sets the solver gives for them
+(``iqc_race_sets.txt``).
 
 Formal proofs
 -------------
@@ -715,8 +809,8 @@ must follow when the registers are renamed.
        coefficients on ``coef_o`` change only at the end of a cycle in which a
        chirp-marked channel 0 sample is in the input register, and then
        become the pending set if the solver accepted that channel.
-       ``pending_o`` follows the model. The solver side is free. The unit's own
-       ``HK_PROVE`` line on the swap is included.
+       ``pending_o`` follows the model. The solver side is free. The unit's
+       ``ActiveSetOnlyAtChirp`` is included.
      - smtbmc yices
      - unbounded, k-induction depth 3
      - 28 s

@@ -12,6 +12,26 @@ verification document, section "Vector files".
   estimation window at W = 18 with tones near full scale, a WLOG write while
   that window is being solved, the swap at the next chirp marker and
   corrected output, checked against the model.
+* ``iqc_reject_in.txt``, ``iqc_reject_out.txt``, ``iqc_reject_regs.txt``: four
+  windows of 2^14 frames back to back, the first with every channel rejected
+  (every reason, x_Q exactly twice and exactly half of x_I, which pass the
+  gain check and give a zero determinant, and x_Q a rounded multiple of x_I
+  whose rounded determinant is negative), the second accepting the even
+  channels and the third the odd ones. Each set swaps in at a chirp marker
+  while the next window runs, one frame after a marker on channel 9 that
+  must be ignored, the second with correction off until after its swap. A
+  reset with the fourth set pending ends the run, and a chirp marker after
+  it must swap nothing. The generator checks every channel's reason.
+* ``iqc_race_samples.txt`` and ``iqc_race_sets.txt``: two windows of 2^14
+  frames as ``channel x_i x_q`` lines in input order, and per set and
+  channel ``set channel reason c_iq c_qq dc_i dc_q`` as the solver gives
+  them, for a chirp marker timed on the solve of the second window.
+* ``host_arith.txt`` with its ``_records.txt``, ``_rows.hex``, ``_cal.hex``
+  and ``_steer.hex`` (proof size only): the requests of
+  ``dv/tests/cases/top_arith.txt`` in the host script format, each alone
+  with its own calibration and steering tables. The generator checks on the
+  model's intermediate values that every request meets the corners its case
+  names.
 """
 
 import argparse
@@ -24,8 +44,12 @@ import numpy as np
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
-from hakea import capon_ref, gen_iqc, iqc, precision, scenario  # noqa: E402
+from hakea import capon_ref, fp, gen_iqc, gen_request, host, iqc, iqsignal, lane  # noqa: E402
+from hakea import precision, request, scenario  # noqa: E402
 from hakea.params import PRODUCTION, PROOF  # noqa: E402
+
+ARITH_CASES = os.path.join(ROOT, "dv", "tests", "cases", "top_arith.txt")
+F16_MIN_NORMAL_UNITS = 1 << 34  # 2^-14 in the 2^-48 unit of a binary16 product
 
 
 def write_lines(out, name, lines):
@@ -100,6 +124,360 @@ def w18_stream(seed=18):
     return writer
 
 
+def _proportional(rng, frames, numerator, denominator, offset=0):
+    """x_I from a multi-tone and x_Q = x_I * numerator / denominator + offset, exactly."""
+    s = iqsignal.clean_signal(rng, frames, amplitude=1500.0, noise_rms=200.0)
+    base = np.round(s.real).astype(np.int64)
+    x_i = base * denominator
+    return x_i, base * numerator + offset
+
+
+# Per window, per channel: ("tones", gain, delta), ("const_i", value), ("const_q", value),
+# ("zero",), ("ratio", numerator, denominator, offset) or ("scaled", ratio), the last
+# with a negative rounded determinant, and the reason the solver must give.
+REJECT_PLANS = [
+    # every channel rejected, so the set swaps in with an empty mask
+    [(("const_i", 1234), iqc.REJ_ZERO_VAR), (("const_q", -77), iqc.REJ_ZERO_VAR),
+     (("zero",), iqc.REJ_ZERO_VAR), (("const_q", 0), iqc.REJ_ZERO_VAR),
+     (("tones", 2.6, 10.0), iqc.REJ_GAIN), (("tones", 0.35, -10.0), iqc.REJ_GAIN),
+     (("ratio", 3, 1, 0), iqc.REJ_GAIN), (("ratio", 1, 3, 0), iqc.REJ_GAIN),
+     (("ratio", 2, 1, 0), iqc.REJ_DET), (("ratio", -1, 2, 0), iqc.REJ_DET),
+     (("scaled", 1.43), iqc.REJ_DET), (("ratio", -1, 1, 300), iqc.REJ_DET),
+     (("tones", 1.0, 45.0), iqc.REJ_PHASE), (("tones", 1.2, -50.0), iqc.REJ_PHASE),
+     (("tones", 0.9, 44.0), iqc.REJ_PHASE), (("tones", 1.0, -60.0), iqc.REJ_PHASE)],
+    # even channels accepted, odd channels rejected
+    [(("tones", 1.528, 30.0), iqc.REJ_NONE), (("ratio", 2, 1, 0), iqc.REJ_DET),
+     (("tones", 0.6, -20.0), iqc.REJ_NONE), (("const_i", -5), iqc.REJ_ZERO_VAR),
+     (("tones", 1.9, 15.0), iqc.REJ_NONE), (("tones", 2.5, 0.0), iqc.REJ_GAIN),
+     (("tones", 0.8, 35.0), iqc.REJ_NONE), (("tones", 1.0, -48.0), iqc.REJ_PHASE),
+     (("tones", 1.1, -35.0), iqc.REJ_NONE), (("scaled", 0.91), iqc.REJ_DET),
+     (("tones", 0.7, 5.0), iqc.REJ_NONE), (("ratio", -4, 1, 0), iqc.REJ_GAIN),
+     (("tones", 1.3, -5.0), iqc.REJ_NONE), (("zero",), iqc.REJ_ZERO_VAR),
+     (("tones", 1.0, 25.0), iqc.REJ_NONE), (("tones", 1.0, 55.0), iqc.REJ_PHASE)],
+    # odd channels accepted, even channels rejected
+    [(("ratio", 1, 2, 7), iqc.REJ_DET), (("tones", 1.4, -25.0), iqc.REJ_NONE),
+     (("const_q", 9), iqc.REJ_ZERO_VAR), (("tones", 0.55, 12.0), iqc.REJ_NONE),
+     (("tones", 3.0, 0.0), iqc.REJ_GAIN), (("tones", 1.7, -30.0), iqc.REJ_NONE),
+     (("tones", 1.0, 70.0), iqc.REJ_PHASE), (("tones", 0.9, 33.0), iqc.REJ_NONE),
+     (("scaled", -1.12), iqc.REJ_DET), (("tones", 1.2, 20.0), iqc.REJ_NONE),
+     (("tones", 0.3, 0.0), iqc.REJ_GAIN), (("tones", 1.05, -15.0), iqc.REJ_NONE),
+     (("tones", 1.0, -43.0), iqc.REJ_PHASE), (("tones", 0.75, 28.0), iqc.REJ_NONE),
+     (("const_i", 0), iqc.REJ_ZERO_VAR), (("tones", 1.25, -33.0), iqc.REJ_NONE)],
+]
+
+
+def _negative_determinant(rng, frames, ratio):
+    """x_Q = round(ratio * x_I), one LSB off on a few samples, drawn until the solver's
+    rounded determinant D is below zero (specification, Solver, steps 5 and 6)."""
+    wlog = frames.bit_length() - 1
+    for _ in range(200):
+        s = iqsignal.clean_signal(rng, frames, amplitude=float(rng.uniform(500, 9000)),
+                                  noise_rms=200.0)
+        x_i = np.round(s.real).astype(np.int64)
+        x_q = np.round(ratio * x_i).astype(np.int64)
+        picks = rng.integers(0, frames, size=int(rng.integers(0, 5)))
+        x_q[picks] += rng.integers(-1, 2, size=len(picks))
+        x_q = np.clip(x_q, -32768, 32767)
+        _, _, detail = iqc.solve_channel(iqsignal.moment_sums(x_i, x_q), wlog)
+        if detail.get("D", 0) & 0x80000000 and fp.f32_int(detail["D"]) != 0:
+            return x_i, x_q
+    raise RuntimeError("no window with a negative determinant for ratio %g" % ratio)
+
+
+def _plan_samples(rng, plan, frames):
+    x_i = np.zeros((iqc.CHANNELS, frames), dtype=np.int64)
+    x_q = np.zeros_like(x_i)
+    for chan, (signal, _) in enumerate(plan):
+        kind = signal[0]
+        if kind == "tones":
+            s = iqsignal.clean_signal(rng, frames)
+            a, b = iqsignal.impair(s, signal[1], signal[2], *rng.uniform(-200, 200, size=2))
+        elif kind == "ratio":
+            a, b = _proportional(rng, frames, signal[1], signal[2], signal[3])
+        elif kind == "scaled":
+            a, b = _negative_determinant(rng, frames, signal[1])
+        elif kind == "zero":
+            a, b = np.zeros(frames, dtype=np.int64), np.zeros(frames, dtype=np.int64)
+        else:
+            s = iqsignal.clean_signal(rng, frames)
+            a, b = iqsignal.impair(s, 1.0, 0.0)
+            if kind == "const_i":
+                a = np.full(frames, signal[1], dtype=np.int64)
+            else:
+                b = np.full(frames, signal[1], dtype=np.int64)
+        x_i[chan] = a
+        x_q[chan] = b
+    return x_i, x_q
+
+
+def reject_stream(seed=31, wlog=iqc.WLOG_MIN):
+    """Four windows back to back with every reject reason and the gain limits, each of
+    the first three swapped in at a chirp marker while the next window runs, then a
+    reset with the fourth set pending and a chirp marker after it."""
+    frames = 1 << wlog
+    rng = np.random.default_rng(seed)
+    writer = gen_iqc.StreamWriter(rng)
+    writer.idle(4, ready=1)
+    writer.config(iqc.ctrl_word(True, True, wlog))
+    writer.check()
+    plans = REJECT_PLANS + [REJECT_PLANS[1]]
+    windows = [_plan_samples(rng, plan, frames) for plan in plans]
+    for index, (x_i, x_q) in enumerate(windows):
+        swapped = index == 0
+        stray = None                              # frame of a marker off channel 0
+        for frame in range(frames):
+            if stray is None and not swapped and writer.can_chirp() and frame % 16 == 0:
+                stray = frame
+                if index == 2:
+                    # this swap happens with correction off, and shows once it is on
+                    writer.config(iqc.ctrl_word(False, True, wlog))
+                writer.check()                    # the set pending, its reasons visible
+            marked = stray is not None and frame == stray + 1
+            for chan in range(iqc.CHANNELS):
+                chirp = 1 if (marked and chan == 0) or (frame == stray and chan == 9) else 0
+                writer.sample(chan, int(x_i[chan, frame]), int(x_q[chan, frame]), chirp)
+            if frame == stray:
+                writer.check()                    # still pending after the stray marker
+            if marked:
+                swapped = True
+                writer.check()                    # swapped in, only the mask's channels
+                if index == 2:
+                    writer.config(iqc.ctrl_word(True, True, wlog))
+        if not swapped:
+            raise RuntimeError("no chirp marker fitted in window %d" % index)
+    for index, plan in enumerate(plans):
+        wanted = [reason for _, reason in plan]
+        if writer.model.solved[index].reasons != wanted:
+            raise RuntimeError("window %d solved with reasons %s, planned %s" % (
+                index, writer.model.solved[index].reasons, wanted))
+
+    # reset with the last set pending: the set is gone and a marker swaps nothing
+    writer.idle(iqc.SOLVE_GUARD + 64, ready=1)
+    writer.check()
+    if writer.model.pending is None:
+        raise RuntimeError("no set pending before the reset")
+    writer.reset()
+    writer.idle(4, ready=1)
+    x_i, x_q = windows[1]
+    for frame in range(8):
+        for chan in range(iqc.CHANNELS):
+            chirp = 1 if chan == 0 and frame == 2 else 0
+            writer.sample(chan, int(x_i[chan, frame]), int(x_q[chan, frame]), chirp)
+    writer.idle(16, ready=1)
+    writer.check()
+    return writer
+
+
+def race_windows(seed=47, wlog=iqc.WLOG_MIN):
+    """Samples of two windows and the sets they give, for a swap in the cycle of a solve.
+
+    Returns (lines of "channel x_i x_q" in input order, lines "set channel reason
+    c_iq c_qq dc_i dc_q" for set 0 and set 1)."""
+    frames = 1 << wlog
+    rng = np.random.default_rng(seed)
+    samples = []
+    sets = []
+    for number, plan in enumerate((REJECT_PLANS[1], REJECT_PLANS[2])):
+        x_i, x_q = _plan_samples(rng, plan, frames)
+        sums = [iqsignal.moment_sums(x_i[chan], x_q[chan]) for chan in range(iqc.CHANNELS)]
+        reasons, coefs, _ = iqc.solve_set(sums, wlog)
+        wanted = [reason for _, reason in plan]
+        if reasons != wanted:
+            raise RuntimeError("race window %d solved with reasons %s, planned %s" % (
+                number, reasons, wanted))
+        for chan in range(iqc.CHANNELS):
+            coef = coefs[chan] or iqc.Coef(0, 0, 0, 0)
+            sets.append("%d %d %d %05x %05x %04x %04x" % (
+                number, chan, reasons[chan], coef.c_iq & 0x3FFFF, coef.c_qq & 0x3FFFF,
+                coef.dc_i & 0xFFFF, coef.dc_q & 0xFFFF))
+        for frame in range(frames):
+            for chan in range(iqc.CHANNELS):
+                samples.append("%x %04x %04x" % (chan, int(x_i[chan, frame]) & 0xFFFF,
+                                                 int(x_q[chan, frame]) & 0xFFFF))
+    return samples, sets
+
+
+def read_cases(path):
+    """Requests of a case file as dicts with label, lam, row, cal and expect."""
+    cases = []
+    current = None
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            words = text.split("#", 1)[0].split()
+            if not words:
+                continue
+            key = words[0]
+            if key == "request":
+                current = {"label": " ".join(words[1:]), "expect": {}}
+            elif current is None:
+                raise ValueError("%s line %d: %s outside a request" % (path, number, key))
+            elif key == "lambda":
+                current["lam"] = int(words[1], 16)
+            elif key in ("row", "cal"):
+                current[key] = [int(w, 16) for w in words[1:]]
+            elif key == "steer":
+                current.setdefault("steer", {})[int(words[1])] = int(words[2], 16)
+            elif key == "expect":
+                current["expect"][words[1]] = int(words[2])
+            elif key == "end":
+                cases.append(current)
+                current = None
+            else:
+                raise ValueError("%s line %d: unknown key %s" % (path, number, key))
+    return cases
+
+
+def _exact_two_products(a, b, c, d, s2):
+    """Exact a*b + s2*c*d in units of 2^-48 and whether a product is nonzero, or None."""
+    values = [fp.F16_INT[v] for v in (a, b, c, d)]
+    if None in values:
+        return None
+    first = values[0] * values[1]
+    second = s2 * values[2] * values[3]
+    return first + second, first != 0 or second != 0
+
+
+def calibration_corners(row, cal):
+    """Calibrated parts whose exact value is subnormal and rounds to normal, as
+    (element, part) pairs, and the count of parts that cancel exactly, which must
+    give +0 by the specification."""
+    to_normal = []
+    cancel = 0
+    for index, (word, coef) in enumerate(zip(row, cal)):
+        ur, ui = lane.unpack_cf16(word)
+        gr, gi = lane.unpack_cf16(coef)
+        x = request.calibrate((ur, ui), (gr, gi))
+        for part, operands in enumerate(((ur, gr, ui, gi, -1), (ur, gi, ui, gr, 1))):
+            exact = _exact_two_products(*operands)
+            if exact is None:
+                continue
+            total, nonzero = exact
+            if total != 0 and abs(total) < F16_MIN_NORMAL_UNITS and x[part] & 0x7C00:
+                to_normal.append((index, part))
+            if total == 0 and nonzero:
+                if x[part] != 0:
+                    raise RuntimeError("calibration cancels to %04x, not +0" % x[part])
+                cancel += 1
+    return to_normal, cancel
+
+
+def chain_cancellations(x, params):
+    """Covariance chain steps whose exact sum is zero with a nonzero term, and those
+    among them whose addend is nonzero, where the chain passes through zero."""
+    count = 0
+    through_zero = 0
+    size = params.sub_len
+    for m in range(size):
+        for n in range(m, size):
+            acc = (0, 0)
+            for s in range(params.snapshots):
+                (xr, xi), (yr, yi) = x[s + m], x[s + n]
+                result, _ = lane.lane_op(lane.LOP_MACC, x[s + m], x[s + n], acc)
+                parts = ((xr, yr, xi, yi, 1), (xi, yr, xr, yi, -1))
+                for part, operands in enumerate(parts):
+                    exact = _exact_two_products(*operands)
+                    if exact is None or not fp.f32_is_finite(acc[part]):
+                        continue
+                    total = (exact[0] << 101) + fp.f32_int(acc[part])
+                    if total == 0 and (exact[1] or fp.f32_int(acc[part]) != 0):
+                        if result[part] != 0:
+                            raise RuntimeError("lane sum cancels to %08x, not +0" % result[part])
+                        count += 1
+                        through_zero += fp.f32_int(acc[part]) != 0
+                acc = result
+    return count, through_zero
+
+
+def mirror_cancellations(trace, params):
+    """Averaged off-diagonal parts whose two raw elements are exact opposites."""
+    count = 0
+    size = params.sub_len
+    raw = trace["R"]
+    for m in range(size):
+        for n in range(m + 1, size):
+            pm, pn = size - 1 - n, size - 1 - m
+            if (pm, pn) <= (m, n):
+                continue
+            for part in range(2):
+                p, q = raw[m][n][part], raw[pm][pn][part]
+                if not (fp.f32_is_finite(p) and fp.f32_is_finite(q)) or fp.f32_int(p) == 0:
+                    continue
+                if fp.f32_int(p) + fp.f32_int(q) == 0:
+                    if trace["An"][m][n][part] != 0:
+                        raise RuntimeError("mirror pair cancels to %08x, not +0" %
+                                           trace["An"][m][n][part])
+                    count += 1
+    return count
+
+
+def denominator_classes(trace):
+    """Counts of NaN and of infinite Capon denominators."""
+    nan = sum(1 for d in trace["d"] if fp.f32_class(d) == fp.NAN)
+    inf = sum(1 for d in trace["d"] if fp.f32_class(d) == fp.INF)
+    return nan, inf
+
+
+def arith_script(params, cases):
+    """Each case request alone, with its calibration and steering tables, into an
+    eight-record ring."""
+    tables = []
+    for case in cases:
+        steer = list(scenario.steering_words(params))
+        for index, word in case.get("steer", {}).items():
+            steer[index] = word
+        tables.append(steer)
+    model = host.HostModel(params=params, steer_tables=tables)
+    model.rows = [case["row"] for case in cases]
+    model.cal_tables = [case["cal"] for case in cases]
+    model.comment("arithmetic corners of dv/tests/cases/top_arith.txt")
+    model.write(gen_request.REG_RING_BASE, gen_request.RING_BASE)
+    model.write(gen_request.REG_RING_LOG, 3)
+    model.write(gen_request.REG_CTRL, 1)
+    for k, case in enumerate(cases):
+        if len(case["row"]) != params.row_len or len(case["cal"]) != params.row_len:
+            raise ValueError("case %r needs %d row and calibration words" % (case["label"],
+                                                                           params.row_len))
+        steer = tables[k]
+        inp = request.RequestInput(row=case["row"], cal=case["cal"], steer=steer,
+                                   lam=case["lam"], cell=0x700 + k, tag=model.tag)
+        result = request.run_request(inp, params, keep_trace=True)
+        found = {}
+        to_normal, found["cal_cancel"] = calibration_corners(case["row"], case["cal"])
+        found["cal_subnormal_to_normal"] = len(to_normal)
+        # the record must tell each such result from the subnormal just below it
+        for index, part in to_normal:
+            element = list(result.trace["x"][index])
+            element[part] -= 1
+            altered = [lane.pack_cf16(value) for value in result.trace["x"]]
+            altered[index] = lane.pack_cf16(tuple(element))
+            other = request.run_request(request.RequestInput(
+                row=altered, cal=request.identity_cal(params), steer=steer, lam=case["lam"],
+                cell=inp.cell, tag=inp.tag), params)
+            if other.record == result.record:
+                raise RuntimeError("case %r: element %d part %d rounded down leaves the "
+                                   "record unchanged" % (case["label"], index, part))
+        found["lane_cancel"], found["chain_through_zero"] = chain_cancellations(
+            result.trace["x"], params)
+        found["mirror_cancel"] = mirror_cancellations(result.trace, params)
+        found["nan_denominators"], found["inf_denominators"] = denominator_classes(result.trace)
+        for name, least in case["expect"].items():
+            if found.get(name, 0) < least:
+                raise RuntimeError("case %r meets %s %d times, at least %d expected" % (
+                    case["label"], name, found.get(name, 0), least))
+        print("top_arith case %d (%s): flags %02x, %s" % (
+            k, case["label"], result.flags,
+            ", ".join("%s %d" % item for item in sorted(found.items()))))
+        model.load_table(0, k)
+        model.load_table(1, k)
+        model.push_row(k, gen_request.ROW_BASE + gen_request.ROW_STRIDE * k, 0x700 + k,
+                       case["lam"], comment=case["label"])
+        model.drain()
+        model.read(gen_request.REG_IRQ_STATUS)
+        model.write(gen_request.REG_IRQ_STATUS, 0xF)
+    model.read(gen_request.REG_RING_WR)
+    return model
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
@@ -110,11 +488,28 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     params = PROOF if args.proof_size else PRODUCTION
     write_lines(args.out, "host_accept_reference.txt", accept_reference(params, args.trials))
+    if args.proof_size:
+        model = arith_script(params, read_cases(ARITH_CASES))
+        write_lines(args.out, "host_arith.txt", model.ops)
+        write_lines(args.out, "host_arith_records.txt", gen_request.records_lines(model))
+        write_lines(args.out, "host_arith_rows.hex", gen_request.table_lines(model.rows))
+        write_lines(args.out, "host_arith_cal.hex", gen_request.table_lines(model.cal_tables))
+        write_lines(args.out, "host_arith_steer.hex",
+                    gen_request.table_lines(model.steer_tables))
     if not args.proof_size:
         writer = w18_stream()
         write_lines(args.out, "iqc_w18_in.txt", writer.lines)
         write_lines(args.out, "iqc_w18_out.txt", writer.output_lines())
         write_lines(args.out, "iqc_w18_regs.txt", writer.checks)
+        writer = reject_stream()
+        write_lines(args.out, "iqc_reject_in.txt", writer.lines)
+        write_lines(args.out, "iqc_reject_out.txt", writer.output_lines())
+        write_lines(args.out, "iqc_reject_regs.txt", writer.checks)
+        for entry in writer.model.solved:
+            print("iqc_reject window: mask %04x reasons %s" % (entry.mask, entry.reasons))
+        samples, sets = race_windows()
+        write_lines(args.out, "iqc_race_samples.txt", samples)
+        write_lines(args.out, "iqc_race_sets.txt", sets)
         solved = writer.model.solved
         for entry in solved:
             print("solved W=%d: reasons %s" % (entry.wlog, entry.reasons))
