@@ -802,7 +802,7 @@ must follow when the registers are renamed.
        unit's ``FixedLatency`` is included.
      - abc pdr
      - unbounded
-     - 6 s
+     - 7 s
    * - ``iqc_swap``
      - ``hk_iqc``
      - A port-level model of one channel, chosen freely and held: the
@@ -813,19 +813,19 @@ must follow when the registers are renamed.
        ``ActiveSetOnlyAtChirp`` is included.
      - smtbmc yices
      - unbounded, k-induction depth 3
-     - 28 s
+     - 67 s
    * - ``cov_order``
      - ``hk_cov``
      - Accumulation order of one freely chosen element (below).
      - smtbmc yices
      - unbounded, k-induction depth 10
-     - 14 s
+     - 30 s
    * - ``ctl_queue``
      - ``hk_ctl``
      - Request order over APB (below).
      - smtbmc yices
      - unbounded, k-induction depth 6
-     - 54 s
+     - 133 s
    * - ``cov_timing``
      - ``hk_cov``
      - ``chol_start_o`` comes exactly ``HK_COV_CYCLES + HK_FB_CYCLES`` after
@@ -836,7 +836,7 @@ must follow when the registers are renamed.
        row.
      - abc pdr
      - unbounded
-     - 98 s
+     - 191 s
    * - ``chol_timing``
      - ``hk_chol``
      - ``lanes_release_o`` comes exactly ``HK_CHOL_CYCLES + HK_SUB_ISSUE``
@@ -860,7 +860,7 @@ must follow when the registers are renamed.
        otherwise free in time, data and response.
      - abc pdr
      - unbounded
-     - 18 s
+     - 33 s
    * - ``spec_timing``
      - ``hk_spec``
      - ``res_valid_o`` comes exactly ``HK_SPEC_CYCLES`` after
@@ -869,7 +869,7 @@ must follow when the registers are renamed.
        them, at least one lane occupancy apart.
      - abc pdr
      - unbounded
-     - 21 s
+     - 31 s
    * - ``writer_timing``
      - result writer of ``hk_ctl``
      - With AWREADY and WREADY high and the ring read index kept up with the
@@ -878,7 +878,7 @@ must follow when the registers are renamed.
        half of the record. Records leave in the order they came.
      - smtbmc yices
      - unbounded, k-induction depth 8
-     - 10 s
+     - 20 s
    * - ``top_order``
      - ``hk_rsp``
      - Every accepted push gives exactly one record, records leave in push
@@ -887,11 +887,13 @@ must follow when the registers are renamed.
        at least every ``PROGRESS_BOUND`` cycles (below).
      - smtbmc yices
      - unbounded, k-induction depth 8
-     - 29 s
+     - 85 s
 
 The times are wall-clock seconds of one ``make formal`` run with all ten
 proofs in parallel on eight cores shared with other jobs (load average about
-9), 1 minute 38 seconds in all.
+11), 3 minutes 11 seconds in all. An earlier run of the same proofs at a
+load average of about 9 took 1 minute 38 seconds, with ``cov_timing`` the
+longest at 98 seconds.
 
 Accumulation order
 ~~~~~~~~~~~~~~~~~~
