@@ -891,9 +891,9 @@ must follow when the registers are renamed.
 
 The times are wall-clock seconds of one ``make formal`` run with all ten
 proofs in parallel on eight cores shared with other jobs (load average about
-11), 3 minutes 11 seconds in all. An earlier run of the same proofs at a
-load average of about 9 took 1 minute 38 seconds, with ``cov_timing`` the
-longest at 98 seconds.
+11), 3 minutes 11 seconds in all. An earlier run, before the last changes to
+the register block, corrector and Cholesky units, took 1 minute 38 seconds
+at a load average of about 9, with ``cov_timing`` the longest at 98 seconds.
 
 Accumulation order
 ~~~~~~~~~~~~~~~~~~
