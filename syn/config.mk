@@ -6,6 +6,7 @@ export HK_ROOT      ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export VERILOG_FILES = $(shell sed -n 's|^rtl/|$(HK_ROOT)/rtl/|p' $(HK_ROOT)/rtl/hk_rsp.f)
 export VERILOG_INCLUDE_DIRS = $(HK_ROOT)/rtl
 export VERILOG_DEFINES = -D HK_SYNTH_MACROS
+export VERILOG_DEFINES += $(HK_DEFINES)
 export SDC_FILE      = $(HK_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
