@@ -6,7 +6,7 @@ TOP       := hk_rsp
 PYTHON    ?= python3
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test vectors model synth mutants regs clean
+.PHONY: all lint elab test vectors model synth gates mutants regs clean
 
 all: lint elab test
 
@@ -39,6 +39,14 @@ model:
 # SYNTHESIS AT PRODUCTION SIZE
 synth:
 	bash syn/run_synth.sh $(BUILD)/synth
+
+# GATE-LEVEL TESTS
+# Proof-size synthesis and Icarus runs from unknown state. The production
+# netlist is the one make synth leaves, unless GATES_NETLIST names another.
+GATES_NETLIST ?= $(BUILD)/synth/results/asap7/hk_rsp/synth/1_2_yosys.v
+
+gates: vectors
+	bash scripts/run_gates.sh $(BUILD) $(GATES_NETLIST)
 
 # MUTANTS
 mutants:

@@ -34,6 +34,7 @@ module tb_gates;
   localparam int unsigned MAX_PLACED = 256;
   localparam int unsigned MAX_REG_CHECKS = 4096;
   localparam int unsigned MAX_WRITES = 16;
+  localparam int unsigned PROGRESS_LINES = 10_000;
 
   localparam logic [11:0] REG_ID = 12'h000;
   localparam logic [11:0] REG_STATUS = 12'h008;
@@ -789,7 +790,12 @@ module tb_gates;
     line_number = 0;
     while ($fgets(line, fd) != 0) begin
       line_number++;
-      if (line.len() < 2 || line[0] == "#") continue;
+      if (line.len() < 2) continue;
+      if (line[0] == "#") begin
+        $write("NOTE cycle %0d: %s", cycle, line);
+        $fflush();
+        continue;
+      end
       void'($sscanf(line, "%s", op));
       if (op == "W" && $sscanf(line, "%s %h %h %h", op, a, b, c) == 4) begin
         reg_write(a[11:0], b, c[0], $sformatf("%s line %0d", name, line_number));
@@ -978,6 +984,11 @@ module tb_gates;
         replaying <= 1'b1;
         replay_cycle <= lines_replayed;
         lines_replayed++;
+        if (lines_replayed % PROGRESS_LINES == 0) begin
+          $display("NOTE cycle %0d: %s cycle %0d replayed, %0d beats compared, %0d errors", cycle,
+                   name, lines_replayed, beats_compared, errors);
+          $fflush();
+        end
         continue;
       end
 

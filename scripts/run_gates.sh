@@ -1,0 +1,143 @@
+#!/usr/bin/env bash
+# Gate-level tests in Icarus: run_gates.sh BUILD_DIR [PRODUCTION_NETLIST]
+# Synthesizes the proof-size top, replays the directed host script and the
+# corrector stream up to the checkpoint after its first swap on that netlist,
+# and resets the production netlist of make synth. Every run starts from
+# unknown state. The three runs go in parallel.
+set -uo pipefail
+root="$(cd "$(dirname "$0")/.." && pwd)"
+build="$(mkdir -p "$1" && cd "$1" && pwd)"
+production="${2:-$build/synth/results/asap7/hk_rsp/synth/1_2_yosys.v}"
+work="$build/gates"
+mkdir -p "$work"
+cd "$root"
+export TMPDIR=/tmp
+passed=0
+failed=0
+
+fail() {
+  echo "RESULT gates_$1 FAIL ($2)"
+  failed=$((failed + 1))
+}
+
+close() {
+  echo "${passed} passed, ${failed} failed"
+  [ "$failed" = "0" ]
+  exit
+}
+
+# TOOLS AND CELL MODELS
+for tool in iverilog vvp yosys openroad; do
+  command -v "$tool" >/dev/null || { fail tools "$tool not found"; close; }
+done
+if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
+  fail tools "FLOW_HOME does not point at the OpenROAD flow"
+  close
+fi
+cells=("$FLOW_HOME"/platforms/asap7/verilog/stdcell/*RVT*.v
+  "$FLOW_HOME"/platforms/asap7/verilog/stdcell/empty.v)
+for cell in "${cells[@]}"; do
+  [ -f "$cell" ] || { fail tools "cell models $cell missing"; close; }
+done
+
+# SYNTHESIS AT PROOF SIZE
+flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" HK_ROOT="$root"
+  DESIGN_NAME=hk_rsp FLOW_VARIANT=gates_proof WORK_HOME="$work/synth"
+  NUM_CORES="${NUM_CORES:-2}" HK_DEFINES="-D HK_PROOF_SIZE")
+flow_var() {
+  "${flow[@]}" -s "print-$1" | sed -n "s|^$1: *||p"
+}
+proof="$(flow_var RESULTS_DIR)/1_2_yosys.v"
+start=$SECONDS
+if nice -n 10 "${flow[@]}" synth >"$work/synth_proof.log" 2>&1; then
+  count="$(sed -n '/=== design hierarchy ===/,$p' "$(flow_var REPORTS_DIR)/synth_stat.txt" |
+    awk '$3 == "cells" {print $1; exit}')"
+  echo "GATES synthesis at proof size: $((SECONDS - start)) s, ${count:-unknown} cells"
+else
+  tail -n 20 "$work/synth_proof.log"
+  fail synth_proof "flow failed, log in $work/synth_proof.log"
+  proof=""
+fi
+
+# BUILD
+# compile NAME NETLIST DEFINE builds the bench around one netlist.
+compile() {
+  local name="$1" netlist="$2" define="$3"
+  rm -f "$work/$name.vvp"
+  if [ -z "$netlist" ] || [ ! -s "$netlist" ]; then
+    echo "GATES $name: netlist $netlist missing"
+    return
+  fi
+  start=$SECONDS
+  # shellcheck disable=SC2086
+  if nice -n 10 iverilog -g2012 $define -s tb_gates -o "$work/$name.vvp" \
+      "${cells[@]}" "$netlist" -c dv/gates/tb_gates.f >"$work/$name.build.log" 2>&1; then
+    echo "GATES $name: $netlist compiled in $((SECONDS - start)) s"
+  else
+    tail -n 20 "$work/$name.build.log"
+    rm -f "$work/$name.vvp"
+  fi
+}
+
+compile proof "$proof" "-D HK_PROOF_SIZE"
+compile production "$production" ""
+
+# RUNS
+# simulate RUN BUILD PLUSARGS... starts one run in the background.
+declare -A run_build run_args
+simulate() {
+  local name="$1" vvp="$work/$2.vvp"
+  shift 2
+  run_build[$name]="$vvp"
+  run_args[$name]="$*"
+  rm -f "$work/$name.log" "$work/$name.time"
+  [ -f "$vvp" ] || return
+  (
+    begin=$SECONDS
+    nice -n 10 vvp -n "$vvp" "$@" >"$work/$name.log" 2>&1
+    echo "$? $((SECONDS - begin))" >"$work/$name.time"
+  ) &
+}
+
+simulate proof_requests proof +vectors="$build/vectors/model_proof" +script=host_directed \
+  +watchdog=2000000
+simulate proof_stream proof +stream_dir="$build/vectors/model" +stream=iqc_main \
+  +checkpoints=2 +watchdog=2000000
+simulate production production +idle=32
+wait
+
+# RESULTS
+# A run passes when it ends with TEST PASSED and prints every GATES line
+# that its plusargs call for.
+for name in proof_requests proof_stream production; do
+  log="$work/$name.log"
+  if [ ! -f "${run_build[$name]}" ]; then
+    fail "$name" "no build of ${run_build[$name]}"
+    continue
+  fi
+  if [ ! -f "$work/$name.time" ]; then
+    fail "$name" "run did not finish"
+    continue
+  fi
+  read -r rc seconds <"$work/$name.time"
+  echo "GATES $name: ran in ${seconds} s"
+  grep -E '^(GATES|ERROR)' "$log" | head -n 40
+  wanted=("GATES reset:")
+  case " ${run_args[$name]} " in *" +script="*) wanted+=("GATES records") ;; esac
+  case " ${run_args[$name]} " in *" +stream="*) wanted+=("GATES stream") ;; esac
+  missing=""
+  for line in "${wanted[@]}"; do
+    grep -q "^$line" "$log" || missing="$line"
+  done
+  if [ -n "$missing" ]; then
+    tail -n 10 "$log"
+    fail "$name" "no '$missing' line in $log"
+  elif [ "$rc" != "0" ] || [ "$(grep -E '^TEST (PASSED|FAILED)$' "$log" | tail -n 1)" != "TEST PASSED" ]; then
+    tail -n 10 "$log"
+    fail "$name" "exit $rc, log in $log"
+  else
+    echo "RESULT gates_$name PASS"
+    passed=$((passed + 1))
+  fi
+done
+close
