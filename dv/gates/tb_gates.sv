@@ -266,7 +266,9 @@ module tb_gates;
   // CONTROL OUTPUTS
   // ---------------------------------------------------------------------------
   // Checked at the falling edges from the first rising edge in reset on.
-  // Until then the flops that the reset clears may still be unknown.
+  // Until then the flops that the reset clears may still be unknown. One
+  // more sample just before that edge shows whether the reset alone makes
+  // them known.
   localparam int unsigned CONTROLS = 9;
   wire [CONTROLS-1:0] control = {
     pready, pslverr, arvalid, rready, awvalid, wvalid, bready, tvalid, irq
@@ -289,7 +291,7 @@ module tb_gates;
   longint unsigned reset_fall_cycle = 0;
   longint unsigned first_release_cycle = 0;
   bit              released_once = 1'b0;
-  int              known_after = -1;  // rising edges from the first reset to all known
+  int              known_after = -1;  // rising edges from rst_n falling to all known
   int unsigned     unknown_samples = 0;
   int unsigned     active_in_reset = 0;
   longint unsigned samples_checked = 0;
@@ -1072,6 +1074,8 @@ module tb_gates;
     #(HALF_PERIOD / 2);
     rst_n = 1'b0;
     reset_fall_cycle = cycle;
+    #(HALF_PERIOD / 2 - 10);
+    if (^control !== 1'bx) known_after = 0;
     repeat (RESET_CYCLES) @(negedge clk);
     rst_n = 1'b1;
     while (in_reset) @(posedge clk);
