@@ -752,7 +752,9 @@ module tb_gates;
     end
   endtask
 
-  task automatic run_script(input string name);
+  // Replays NAME.txt whole, or up to the first WAITREC line after which
+  // RECORD_LIMIT records have been compared when that is not zero.
+  task automatic run_script(input string name, input int unsigned record_limit);
     int fd;
     string line;
     string op;
@@ -766,6 +768,8 @@ module tb_gates;
     logic [31:0] d;
     logic [255:0] bits;
     int unsigned index;
+    int unsigned wanted;
+    bit stop;
 
     read_words({name, "_rows.hex"}, 0, row_count);
     read_words({name, "_cal.hex"}, 1, cal_count);
@@ -789,8 +793,10 @@ module tb_gates;
     if (fd == 0 || expect_total == 0) return;
     $display("NOTE cycle %0d: replaying %s/%s.txt", cycle, vector_dir, name);
 
+    wanted = (record_limit != 0 && record_limit < expect_total) ? record_limit : expect_total;
     line_number = 0;
-    while ($fgets(line, fd) != 0) begin
+    stop = 1'b0;
+    while (!stop && $fgets(line, fd) != 0) begin
       line_number++;
       if (line.len() < 2) continue;
       if (line[0] == "#") begin
@@ -818,6 +824,7 @@ module tb_gates;
         wait_queue(1'b0, a);
       end else if (op == "WAITREC" && $sscanf(line, "%s %d", op, a) == 2) begin
         wait_records(a);
+        stop = expect_next >= wanted;
       end else if (op == "BERR" && $sscanf(line, "%s %d", op, a) == 2) begin
         error_write = int'(a);
       end else if (op == "RST") begin
@@ -832,14 +839,14 @@ module tb_gates;
       end
     end
     $fclose(fd);
-    wait_records(records_since_reset + expect_total - expect_next);
+    wait_records(records_since_reset + wanted - expect_next);
     repeat (16) @(posedge clk);
-    check(expect_next == expect_total && records_different == 0, $sformatf(
+    check(expect_next == wanted && records_different == 0, $sformatf(
           "%s: %0d lines, %0d records expected, %0d equal, %0d different, %0d missing", name,
-          line_number, expect_total, records_matched, records_different, expect_total - expect_next
-          ));
-    $display("GATES records %s: %0d expected, %0d equal, %0d different, %0d missing", name,
-             expect_total, records_matched, records_different, expect_total - expect_next);
+          line_number, wanted, records_matched, records_different, wanted - expect_next));
+    $display("GATES records %s: %0d lines, %0d of %0d records expected, %0d equal, %0d different, %0d missing",
+             name, line_number, wanted, expect_total, records_matched, records_different,
+             wanted - expect_next);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1059,6 +1066,7 @@ module tb_gates;
     string stream;
     int last_checkpoint;
     int unsigned idle_cycles;
+    int unsigned record_limit;
     logic [31:0] data;
     logic error;
     longint unsigned limit;
@@ -1083,7 +1091,8 @@ module tb_gates;
     check(error === 1'b0 && data === ID_VALUE, $sformatf(
           "first read after reset: ID %h PSLVERR %b, expected %h", data, error, ID_VALUE));
 
-    if ($value$plusargs("script=%s", script)) run_script(script);
+    if (!$value$plusargs("records=%d", record_limit)) record_limit = 0;
+    if ($value$plusargs("script=%s", script)) run_script(script, record_limit);
     if ($value$plusargs("stream=%s", stream)) run_stream(stream, last_checkpoint);
     repeat (idle_cycles) @(posedge clk);
     finish();
