@@ -60,6 +60,7 @@ into Capon angle spectra with bit-reproducible covariance.
 | `dv/tests/cases/` | inputs written by the project |
 | `dv/mutants/` | mutant table, equivalence proof and waivers |
 | `dv/formal/` | SymbiYosys proofs and their harnesses |
+| `dv/gates/` | Icarus testbench for the synthesized netlist, memory macro models |
 | `doc/` | specification, interface, microarchitecture, verification, review |
 | `syn/` | OpenROAD flow configuration and constraints |
 | `sw/` | C register header, generated from `doc/interface.rst` |
@@ -88,6 +89,18 @@ make lint elab test formal mutants
 - `make model` runs the 500-trial precision study of the bit-exact model,
   and `make synth` synthesizes and times the production-size design with
   the OpenROAD flow.
+- `make gates` synthesizes the proof-size top with the same flow and
+  configuration (`HK_DEFINES="-D HK_PROOF_SIZE"`) and runs the testbench of
+  `dv/gates/` on the netlist in Icarus Verilog 13, with the platform's
+  `verilog/stdcell` models and our models of the two memory macros. Every
+  run starts from unknown state and checks, from the first clock edge in
+  reset on, that `pready_o`, `pslverr_o`, the AXI4 valids and readies,
+  `m_axis_tvalid_o` and `irq_o` are known. Three runs go in parallel: the
+  model's directed host script (every record bit for bit), the corrector
+  stream `iqc_main` up to the register check after its first coefficient
+  swap (every output beat and its cycle), and a reset of the production
+  netlist that `make synth` leaves (or `GATES_NETLIST`). It ends with
+  `N passed, N failed` and is not part of CI.
 
 ## Measured results
 
@@ -101,6 +114,8 @@ make lint elab test formal mutants
 | lane results against SoftFloat `mulAdd` where one product is zero | all match | 1,000,000 of 1,000,000 | `make test` (`cfma`) |
 | reciprocal and rsqrt correctly rounded | all | 25.3 million results, three full significand sweeps | `make test` (`sfu`) |
 | setup slack at 2,500 ps, slow corner, after synthesis and pre-placement fanout buffering | 0 ps or more | 409 ps worst (solver in `hk_sfu`), 628,357 cells at production size | `make synth` |
+| records bit-exact against the model, proof-size netlist in Icarus from unknown state | all | 59 of 59, the whole directed host script with a reset in it, 21,562 cycles | `make gates` (`proof_requests`) |
+| control outputs known after reset from unknown state, proof-size netlist | known | from `rst_n` falling, before the first clock edge, and on every one of 21,562 later cycles | `make gates` (`proof_requests`) |
 
 The precision study uses a loading factor of 0.01. With less loading the
 bit-exact model still meets 95 %, with 499 of 500 hits and a worst power
@@ -113,8 +128,7 @@ Each line is a check that is not met or not built, with its reason.
 
 - `make coverage` is not built, so the 90 % line and branch coverage target
   and the test plan's cover points are not measured.
-- `make pnr` is not built. No layout, hold check at the fast corner, or
-  gate-level test of the synthesized netlist from unknown state in Icarus has
+- `make pnr` is not built. No layout or hold check at the fast corner has
   been run. The full design is 628,357 cells, well past the 40,000
   cells at which layout has to go unit by unit or at reduced size.
 - `make synth` times data pins before placement with ideal clocks and wire
