@@ -3,7 +3,9 @@
 # Synthesizes the proof-size top, replays the directed host script and the
 # corrector stream up to the checkpoint after its first swap on that netlist,
 # and resets the production netlist of make synth. Every run starts from
-# unknown state. The three runs go in parallel.
+# unknown state. The three runs go in parallel. GATES_RECORDS and
+# GATES_STREAM_CYCLES cut the two proof-size runs short for a quick look,
+# since the stream alone takes hours.
 set -uo pipefail
 root="$(cd "$(dirname "$0")/.." && pwd)"
 build="$(mkdir -p "$1" && cd "$1" && pwd)"
@@ -42,7 +44,7 @@ done
 
 # SYNTHESIS AT PROOF SIZE
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" HK_ROOT="$root"
-  DESIGN_NAME=hk_rsp FLOW_VARIANT=gates_proof WORK_HOME="$work/synth"
+  DESIGN_NAME=hk_rsp FLOW_VARIANT=gates WORK_HOME="$work/synth"
   NUM_CORES="${NUM_CORES:-2}" HK_DEFINES="-D HK_PROOF_SIZE")
 flow_var() {
   "${flow[@]}" -s "print-$1" | sed -n "s|^$1: *||p"
@@ -100,9 +102,9 @@ simulate() {
 }
 
 simulate proof_requests proof +vectors="$build/vectors/model_proof" +script=host_directed \
-  +watchdog=2000000
+  +records="${GATES_RECORDS:-0}" +watchdog=2000000
 simulate proof_stream proof +stream_dir="$build/vectors/model" +stream=iqc_main \
-  +checkpoints=2 +watchdog=2000000
+  +checkpoints=2 +stream_cycles="${GATES_STREAM_CYCLES:-0}" +watchdog=2000000
 simulate production production +idle=32
 wait
 

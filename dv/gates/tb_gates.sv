@@ -931,8 +931,9 @@ module tb_gates;
   endtask
 
   // Replays NAME_in.txt up to and including register checkpoint LAST, or
-  // whole when LAST is negative.
-  task automatic run_stream(input string name, input int last);
+  // whole when LAST is negative, and stops early after CYCLE_LIMIT cycles
+  // when that is not zero.
+  task automatic run_stream(input string name, input int last, input longint unsigned cycle_limit);
     int fd;
     int regs_fd;
     string line;
@@ -974,7 +975,8 @@ module tb_gates;
     lines_replayed = 0;
     line_number = 0;
     checkpoint = -1;
-    while (!(last >= 0 && checkpoint >= last) && $fgets(line, fd) != 0) begin
+    while (!(last >= 0 && checkpoint >= last) &&
+           !(cycle_limit != 0 && lines_replayed >= cycle_limit) && $fgets(line, fd) != 0) begin
       line_number++;
       if (line.len() < 2 || line[0] == "#") continue;
       if (line[0] == "D") begin
@@ -1067,6 +1069,7 @@ module tb_gates;
     int last_checkpoint;
     int unsigned idle_cycles;
     int unsigned record_limit;
+    longint unsigned stream_cycles;
     logic [31:0] data;
     logic error;
     longint unsigned limit;
@@ -1093,7 +1096,8 @@ module tb_gates;
 
     if (!$value$plusargs("records=%d", record_limit)) record_limit = 0;
     if ($value$plusargs("script=%s", script)) run_script(script, record_limit);
-    if ($value$plusargs("stream=%s", stream)) run_stream(stream, last_checkpoint);
+    if (!$value$plusargs("stream_cycles=%d", stream_cycles)) stream_cycles = 0;
+    if ($value$plusargs("stream=%s", stream)) run_stream(stream, last_checkpoint, stream_cycles);
     repeat (idle_cycles) @(posedge clk);
     finish();
   end
