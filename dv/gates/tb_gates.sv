@@ -35,6 +35,7 @@ module tb_gates;
   localparam int unsigned MAX_REG_CHECKS = 4096;
   localparam int unsigned MAX_WRITES = 16;
   localparam int unsigned PROGRESS_LINES = 10_000;
+  localparam int unsigned STREAM_LATENCY = 4;
 
   localparam logic [11:0] REG_ID = 12'h000;
   localparam logic [11:0] REG_STATUS = 12'h008;
@@ -932,7 +933,9 @@ module tb_gates;
 
   // Replays NAME_in.txt up to and including register checkpoint LAST, or
   // whole when LAST is negative, and stops early after CYCLE_LIMIT cycles
-  // when that is not zero.
+  // when that is not zero. A stop that cuts into the samples first runs
+  // STREAM_LATENCY more cycles without them, so that the beats already in
+  // the pipeline leave as the model has them.
   task automatic run_stream(input string name, input int last, input longint unsigned cycle_limit);
     int fd;
     int regs_fd;
@@ -976,7 +979,8 @@ module tb_gates;
     line_number = 0;
     checkpoint = -1;
     while (!(last >= 0 && checkpoint >= last) &&
-           !(cycle_limit != 0 && lines_replayed >= cycle_limit) && $fgets(line, fd) != 0) begin
+           !(cycle_limit != 0 && lines_replayed >= cycle_limit + STREAM_LATENCY) &&
+           $fgets(line, fd) != 0) begin
       line_number++;
       if (line.len() < 2 || line[0] == "#") continue;
       if (line[0] == "D") begin
@@ -986,7 +990,7 @@ module tb_gates;
           continue;
         end
         @(posedge clk);
-        adc_valid <= valid[0];
+        adc_valid <= valid[0] && !(cycle_limit != 0 && lines_replayed >= cycle_limit);
         adc_channel <= channel[3:0];
         adc_i <= value_i[15:0];
         adc_q <= value_q[15:0];

@@ -116,6 +116,7 @@ make lint elab test formal mutants
 | setup slack at 2,500 ps, slow corner, after synthesis and pre-placement fanout buffering | 0 ps or more | 409 ps worst (solver in `hk_sfu`), 628,357 cells at production size | `make synth` |
 | records bit-exact against the model, proof-size netlist in Icarus from unknown state | all | 59 of 59, the whole directed host script with a reset in it, 21,562 cycles | `make gates` (`proof_requests`) |
 | control outputs known after reset from unknown state, proof-size netlist | known | from `rst_n` falling, before the first clock edge, and on every one of 21,562 later cycles | `make gates` (`proof_requests`) |
+| control outputs known after reset from unknown state, production netlist | known | from `rst_n` falling, before the first clock edge, and on 41 cycles with the first register read after reset | `make gates` (`production`) |
 
 The precision study uses a loading factor of 0.01. With less loading the
 bit-exact model still meets 95 %, with 499 of 500 hits and a worst power
@@ -131,6 +132,15 @@ Each line is a check that is not met or not built, with its reason.
 - `make pnr` is not built. No layout or hold check at the fast corner has
   been run. The full design is 628,357 cells, well past the 40,000
   cells at which layout has to go unit by unit or at reduced size.
+- `make gates` has not run to its end. The corrector stream has to pass
+  at least 2^14 samples of each of the 16 channels before the first set is
+  solved, so its run up to the register check after the first swap is
+  341,305 cycles. Icarus ran the 242,460-cell proof-size netlist through
+  20,000 of them in 64 minutes on the shared build machine, with about 40 %
+  of a core, so the whole run would take about 18 hours there. We stopped
+  it at that point, with 19,129 output beats equal to the model and none
+  different, so no coefficient swap has been checked at gate level. The production netlist gets a reset and one register read
+  only, so the memory macro models have not been exercised with traffic.
 - `make synth` times data pins before placement with ideal clocks and wire
   load models, so its slack does not include placement, wires or the clock
   tree. The 409 ps figure is taken after `repair_design -pre_placement`
