@@ -1,11 +1,5 @@
 #!/usr/bin/env bash
 # Gate-level tests in Icarus: run_gates.sh BUILD_DIR [PRODUCTION_NETLIST]
-# Synthesizes the proof-size top, replays the directed host script and the
-# corrector stream up to the checkpoint after its first swap on that netlist,
-# and resets the production netlist of make synth. Every run starts from
-# unknown state. The three runs go in parallel. GATES_RECORDS and
-# GATES_STREAM_CYCLES cut the two proof-size runs short for a quick look,
-# since the stream alone takes hours.
 set -uo pipefail
 root="$(cd "$(dirname "$0")/.." && pwd)"
 build="$(mkdir -p "$1" && cd "$1" && pwd)"
@@ -101,6 +95,9 @@ simulate() {
   ) &
 }
 
+# The whole directed host script and the corrector stream up to the
+# register check after its first swap, unless GATES_RECORDS or
+# GATES_STREAM_CYCLES cut them short, since the stream alone takes hours.
 simulate proof_requests proof +vectors="$build/vectors/model_proof" +script=host_directed \
   +records="${GATES_RECORDS:-0}" +watchdog=2000000
 simulate proof_stream proof +stream_dir="$build/vectors/model" +stream=iqc_main \

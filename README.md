@@ -100,7 +100,9 @@ make lint elab test formal mutants
   stream `iqc_main` up to the register check after its first coefficient
   swap (every output beat and its cycle), and a reset of the production
   netlist that `make synth` leaves (or `GATES_NETLIST`). It ends with
-  `N passed, N failed` and is not part of CI.
+  `N passed, N failed` and is not part of CI. `GATES_RECORDS=N` and
+  `GATES_STREAM_CYCLES=N` cut the two proof-size runs short for a quick
+  look, since the stream run alone takes hours.
 
 ## Measured results
 
