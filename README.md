@@ -141,8 +141,10 @@ Each line is a check that is not met or not built, with its reason.
   20,000 of them in 64 minutes on the shared build machine, with about 40 %
   of a core, so the whole run would take about 18 hours there. We stopped
   it at that point, with 19,129 output beats equal to the model and none
-  different, so no coefficient swap has been checked at gate level. The production netlist gets a reset and one register read
-  only, so the memory macro models have not been exercised with traffic.
+  different, so no coefficient swap has been checked at gate level. At
+  proof size every RAM is below the macro threshold and built of flops,
+  and the production netlist gets a reset and one register read only, so
+  the memory macro models have not been exercised with traffic.
 - `make synth` times data pins before placement with ideal clocks and wire
   load models, so its slack does not include placement, wires or the clock
   tree. The 409 ps figure is taken after `repair_design -pre_placement`
