@@ -116,8 +116,8 @@ make lint elab test formal mutants
 | lane results against SoftFloat `mulAdd` where one product is zero | all match | 1,000,000 of 1,000,000 | `make test` (`cfma`) |
 | reciprocal and rsqrt correctly rounded | all | 25.3 million results, three full significand sweeps | `make test` (`sfu`) |
 | setup slack at 2,500 ps, slow corner, after synthesis and pre-placement fanout buffering | 0 ps or more | 409 ps worst (solver in `hk_sfu`), 628,357 cells at production size | `make synth` |
-| records bit-exact against the model, proof-size netlist in Icarus from unknown state | all | 59 of 59, the whole directed host script with a reset in it, 21,562 cycles | `make gates` (`proof_requests`) |
-| control outputs known after reset from unknown state, proof-size netlist | known | from `rst_n` falling, before the first clock edge, and on every one of 21,562 later cycles | `make gates` (`proof_requests`) |
+| records bit-exact against the model, proof-size netlist in Icarus from unknown state | all | 59 of 59, the whole directed host script with a reset in it, 21,556 cycles | `make gates` (`proof_requests`) |
+| control outputs known after reset from unknown state, proof-size netlist | known | from `rst_n` falling, before the first clock edge, and on every one of 21,556 later cycles | `make gates` (`proof_requests`) |
 | control outputs known after reset from unknown state, production netlist | known | from `rst_n` falling, before the first clock edge, and on 41 cycles with the first register read after reset | `make gates` (`production`) |
 
 The precision study uses a loading factor of 0.01. With less loading the
