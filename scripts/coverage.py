@@ -53,7 +53,10 @@ def stale(build, names):
         result = ROOT / build / f"results/{name}.rc"
         inputs = common + sources(ROOT / f"dv/tb/tb_{name}.f") + [ROOT / f"dv/tb/tb_{name}.args"]
         newest = max(path.stat().st_mtime for path in inputs if path.exists())
-        if not data.exists() or not result.exists() or data.stat().st_mtime < newest:
+        if not result.exists() or result.stat().st_mtime < newest:
+            out.append(name)
+        elif result.read_text().strip() == "0" and (not data.exists() or
+                                                    data.stat().st_mtime < newest):
             out.append(name)
     return out
 
@@ -179,12 +182,13 @@ def main():
         data = ROOT / build / f"tb_{name}/coverage.dat"
         result = ROOT / build / f"results/{name}.rc"
         passed = result.exists() and result.read_text().strip() == "0"
-        if not data.exists() or name in stale(build, [name]):
-            failures.append(f"test {name} left no current coverage data")
-        elif not passed:
+        if not passed:
+            # a failing test may end before it writes its data
             print(f"coverage: test {name} failed, its data is left out")
             if not known:
                 failures.append(f"test {name} failed")
+        elif not data.exists() or name in stale(build, [name]):
+            failures.append(f"test {name} left no current coverage data")
         else:
             inputs.append(str(data))
     merged = out / "merged.dat"

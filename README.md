@@ -60,6 +60,7 @@ into Capon angle spectra with bit-reproducible covariance.
 | `dv/tests/cases/` | inputs written by the project |
 | `dv/mutants/` | mutant table, equivalence proof and waivers |
 | `dv/formal/` | SymbiYosys proofs and their harnesses |
+| `dv/gates/` | Icarus testbench for the synthesized netlist, memory macro models |
 | `doc/` | specification, interface, microarchitecture, verification, review |
 | `syn/` | OpenROAD flow configuration and constraints |
 | `sw/` | C register header, generated from `doc/interface.rst` |
@@ -98,6 +99,20 @@ once, `CORES / THREADS`, and how many threads build each one.
 - `make model` runs the 500-trial precision study of the bit-exact model,
   and `make synth` synthesizes and times the production-size design with
   the OpenROAD flow.
+- `make gates` synthesizes the proof-size top with the same flow and
+  configuration (`HK_DEFINES="-D HK_PROOF_SIZE"`) and runs the testbench of
+  `dv/gates/` on the netlist in Icarus Verilog 13, with the platform's
+  `verilog/stdcell` models and our models of the two memory macros. Every
+  run starts from unknown state and checks, from the first clock edge in
+  reset on, that `pready_o`, `pslverr_o`, the AXI4 valids and readies,
+  `m_axis_tvalid_o` and `irq_o` are known. Three runs go in parallel: the
+  model's directed host script (every record bit for bit), the corrector
+  stream `iqc_main` up to the register check after its first coefficient
+  swap (every output beat and its cycle), and a reset of the production
+  netlist that `make synth` leaves (or `GATES_NETLIST`). It ends with
+  `N passed, N failed` and is not part of CI. `GATES_RECORDS=N` and
+  `GATES_STREAM_CYCLES=N` cut the two proof-size runs short for a quick
+  look, since the stream run alone takes hours.
 
 ## Measured results
 
@@ -112,6 +127,9 @@ once, `CORES / THREADS`, and how many threads build each one.
 | reciprocal and rsqrt correctly rounded | all | 25.3 million results, three full significand sweeps | `make test` (`sfu`) |
 | line and branch coverage over `rtl/` | 90 % each | 99.8 % of lines, 99.9 % of branches | `make coverage` |
 | setup slack at 2,500 ps, slow corner, after synthesis and pre-placement fanout buffering | 0 ps or more | 409 ps worst (solver in `hk_sfu`), 628,357 cells at production size | `make synth` |
+| records bit-exact against the model, proof-size netlist in Icarus from unknown state | all | 59 of 59, the whole directed host script with a reset in it, 21,556 cycles | `make gates` (`proof_requests`) |
+| control outputs known after reset from unknown state, proof-size netlist | known | from `rst_n` falling, before the first clock edge, and on every one of 21,556 later cycles | `make gates` (`proof_requests`) |
+| control outputs known after reset from unknown state, production netlist | known | from `rst_n` falling, before the first clock edge, and on 41 cycles with the first register read after reset | `make gates` (`production`) |
 
 The precision study uses a loading factor of 0.01. With less loading the
 bit-exact model still meets 95 %, with 499 of 500 hits and a worst power
@@ -132,6 +150,17 @@ Each line is a check that is not met or not built, with its reason.
   gate-level test of the synthesized netlist from unknown state in Icarus has
   been run. The full design is 628,357 cells, well past the 40,000
   cells at which layout has to go unit by unit or at reduced size.
+- `make gates` has not run to its end. The corrector stream has to pass
+  at least 2^14 samples of each of the 16 channels before the first set is
+  solved, so its run up to the register check after the first swap is
+  341,305 cycles. Icarus ran the 242,460-cell proof-size netlist through
+  20,000 of them in 64 minutes on the shared build machine, with about 40 %
+  of a core, so the whole run would take about 18 hours there. We stopped
+  it at that point, with 19,129 output beats equal to the model and none
+  different, so no coefficient swap has been checked at gate level. At
+  proof size every RAM is below the macro threshold and built of flops,
+  and the production netlist gets a reset and one register read only, so
+  the memory macro models have not been exercised with traffic.
 - `make synth` times data pins before placement with ideal clocks and wire
   load models, so its slack does not include placement, wires or the clock
   tree. The 409 ps figure is taken after `repair_design -pre_placement`
