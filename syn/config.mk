@@ -32,3 +32,9 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# LAYOUT AND GATE-LEVEL RUNS
+# HK_DEFINES adds defines to one run, such as -D HK_PROOF_SIZE for the
+# gate-level test or a reduced lane count for the layout of a large unit.
+HK_DEFINES ?=
+export VERILOG_DEFINES += $(HK_DEFINES)

@@ -1,0 +1,36 @@
+#!/usr/bin/env bash
+# Lay out one design with the OpenROAD flow: run_pnr.sh WORK_DIR DESIGN [DEFINES]
+set -euo pipefail
+root="$(cd "$(dirname "$0")/.." && pwd)"
+work="$(mkdir -p "$1" && cd "$1" && pwd)"
+design="$2"
+defines="${3:-}"
+export TMPDIR=/tmp
+if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
+  echo "pnr: FLOW_HOME does not point at the OpenROAD flow" >&2
+  exit 1
+fi
+command -v openroad >/dev/null || { echo "pnr: openroad not found" >&2; exit 1; }
+
+flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" HK_ROOT="$root"
+  DESIGN_NAME="$design" HK_DEFINES="$defines" FLOW_VARIANT=pnr
+  WORK_HOME="$work/$design" NUM_CORES="${NUM_CORES:-4}"
+  POST_FINAL_REPORT_TCL="$root/syn/pnr_corners.tcl")
+log="$work/$design.flow.log"
+
+# The commit and defines go beside the reports, so that a figure names its source.
+mkdir -p "$work/$design"
+{
+  echo "commit $(git -C "$root" rev-parse HEAD)"
+  echo "modified $(git -C "$root" status --porcelain --untracked-files=no -- rtl syn | wc -l)"
+  echo "defines ${defines:-none}"
+} >"$work/$design/source.txt"
+
+# LAYOUT
+cd "$work/$design"
+if ! nice -n 5 "${flow[@]}" finish >"$log" 2>&1; then
+  tail -n 30 "$log"
+  echo "pnr: flow failed for $design, log in $log" >&2
+  exit 1
+fi
+"${flow[@]}" elapsed >"$work/$design/elapsed.txt" 2>&1
