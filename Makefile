@@ -6,7 +6,7 @@ TOP       := hk_rsp
 PYTHON    ?= python3
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test vectors model synth mutants regs clean
+.PHONY: all lint elab test vectors model synth pnr mutants regs clean
 
 all: lint elab test
 
@@ -39,6 +39,16 @@ model:
 # SYNTHESIS AT PRODUCTION SIZE
 synth:
 	bash syn/run_synth.sh $(BUILD)/synth
+
+# LAYOUT PER UNIT
+# Units past about 50,000 cells are laid out with fewer identical slices.
+PNR_DESIGNS ?= hk_sfu hk_iqc hk_snap hk_ctl hk_spec hk_chol hk_cov hk_cfma
+PNR_DEFINES_hk_iqc := -D HK_LAYOUT_CHANNELS=4
+PNR_DEFINES_hk_cfma := -D HK_LAYOUT_LANES=1
+
+pnr:
+	$(foreach design,$(PNR_DESIGNS),bash syn/run_pnr.sh $(BUILD)/pnr $(design) "$(PNR_DEFINES_$(design))";)
+	$(PYTHON) syn/pnr_check.py $(BUILD)/pnr $(PNR_DESIGNS)
 
 # MUTANTS
 mutants:

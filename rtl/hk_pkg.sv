@@ -13,11 +13,21 @@ package hk_pkg;
 `else
   localparam int unsigned HK_ROW_LEN = 48;
   localparam int unsigned HK_SUB_LEN = 16;
+`ifdef HK_LAYOUT_LANES
+  // fewer identical lanes, only for the layout of a large unit alone
+  localparam int unsigned HK_LANES = `HK_LAYOUT_LANES;
+`else
   localparam int unsigned HK_LANES = 8;
+`endif
   localparam int unsigned HK_ANGLES = 128;
   localparam int unsigned HK_QUEUE_DEPTH = 32;
 `endif
+`ifdef HK_LAYOUT_CHANNELS
+  // fewer identical channel slices, only for the layout of hk_iqc alone
+  localparam int unsigned HK_CHANNELS = `HK_LAYOUT_CHANNELS;
+`else
   localparam int unsigned HK_CHANNELS = 16;
+`endif
   localparam int unsigned HK_PEAKS = 4;
   localparam int unsigned HK_SNAPSHOTS = HK_ROW_LEN - HK_SUB_LEN + 1;
 
