@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Lay out one design with the OpenROAD flow: run_pnr.sh WORK_DIR DESIGN [DEFINES]
+# PNR_TARGET stops the flow at an earlier step, such as synth.
 set -euo pipefail
 root="$(cd "$(dirname "$0")/.." && pwd)"
 work="$(mkdir -p "$1" && cd "$1" && pwd)"
@@ -16,7 +17,7 @@ flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" HK_ROOT=
   DESIGN_NAME="$design" HK_DEFINES="$defines" FLOW_VARIANT=pnr
   WORK_HOME="$work/$design" NUM_CORES="${NUM_CORES:-4}"
   POST_FINAL_REPORT_TCL="$root/syn/pnr_corners.tcl")
-log="$work/$design.flow.log"
+log="$work/$design.${PNR_TARGET:-finish}.log"
 
 # The commit and defines go beside the reports, so that a figure names its source.
 mkdir -p "$work/$design"
@@ -28,7 +29,7 @@ mkdir -p "$work/$design"
 
 # LAYOUT
 cd "$work/$design"
-if ! nice -n 5 "${flow[@]}" finish >"$log" 2>&1; then
+if ! nice -n 5 "${flow[@]}" "${PNR_TARGET:-finish}" >"$log" 2>&1; then
   tail -n 30 "$log"
   echo "pnr: flow failed for $design, log in $log" >&2
   exit 1
