@@ -43,7 +43,7 @@ synth:
 # LAYOUT PER UNIT
 # Units past about 50,000 cells are laid out with fewer identical slices.
 PNR_DESIGNS ?= hk_sfu hk_iqc hk_snap hk_ctl hk_spec hk_chol hk_cov hk_cfma
-PNR_DEFINES_hk_iqc := -D HK_LAYOUT_CHANNELS=4
+PNR_DEFINES_hk_iqc := -D HK_LAYOUT_CHANNELS=2
 PNR_DEFINES_hk_cfma := -D HK_LAYOUT_LANES=1
 
 pnr:

@@ -19,6 +19,12 @@ flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" HK_ROOT=
   POST_FINAL_REPORT_TCL="$root/syn/pnr_corners.tcl")
 log="$work/$design.${PNR_TARGET:-finish}.log"
 
+# A run with other defines starts afresh, because the flow does not see them change.
+if [ -f "$work/$design/source.txt" ] &&
+  ! grep -qxF "defines ${defines:-none}" "$work/$design/source.txt"; then
+  rm -rf "${work:?}/$design"
+fi
+
 # The commit and defines go beside the reports, so that a figure names its source.
 mkdir -p "$work/$design"
 {
