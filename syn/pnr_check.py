@@ -92,7 +92,7 @@ def read_elapsed(path):
     steps = 0
     for line in read_lines(path):
         fields = line.split()
-        if not fields or fields[0] == "Log" or "/" in fields[0] and len(fields) == 1:
+        if not fields or fields[0] == "Log" or (len(fields) == 1 and "/" in fields[0]):
             continue
         if fields[0] == "Total":
             if not fields[1].isdigit():
