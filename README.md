@@ -71,8 +71,11 @@ eqy, and Python 3 with NumPy and `softfloatpy`. The test command, which CI
 runs, is
 
 ```
-make lint elab test formal mutants
+make lint elab test coverage formal mutants
 ```
+
+`CORES` (all cores by default) and `THREADS` (2) set how many tests run at
+once, `CORES / THREADS`, and how many threads build each one.
 
 - `make lint` runs Verilator `-Wall` and slang on the production and
   proof-size builds, and checks the register header against the interface
@@ -80,8 +83,15 @@ make lint elab test formal mutants
 - `make elab` reads the design into Yosys and fails on a latch, a
   combinational loop, or an undriven or multiply driven net.
 - `make test` generates the vector files from the model and runs every test
-  of `dv/tb/tests.list` from random initial state with assertions on. It ends
-  with the line `N passed, N failed`.
+  of `dv/tb/tests.list` from random initial state with assertions on, longest
+  first, each built with coverage counters. It ends with the line
+  `N passed, N failed`.
+- `make coverage` merges the coverage data of the passing tests (running any
+  test whose data is missing or out of date), prints line and branch
+  coverage per unit and over `rtl/` and every cover point with its hit
+  count. It fails below 90 % of lines or of branches, and on a cover point
+  without hits unless a known issue below begins with `Cover point` and names
+  it. Exclusions and their reasons are in `dv/coverage/exclusions.tsv`.
 - `make formal` runs the SymbiYosys proofs of `dv/formal/` at proof size.
 - `make mutants` runs the mutant table of `dv/mutants/` against the tests and
   the equivalence proof of the survivor listed there.
@@ -100,6 +110,7 @@ make lint elab test formal mutants
 | image rejection after correction, 2^16-sample windows | 45 dB | 53.6 to 63.7 dB on 16 channels, 1.528 and 30 degrees and a sweep to 35 degrees | `make test` (`iqc_top`) |
 | lane results against SoftFloat `mulAdd` where one product is zero | all match | 1,000,000 of 1,000,000 | `make test` (`cfma`) |
 | reciprocal and rsqrt correctly rounded | all | 25.3 million results, three full significand sweeps | `make test` (`sfu`) |
+| line and branch coverage over `rtl/` | 90 % each | 99.8 % of lines, 99.9 % of branches | `make coverage` |
 | setup slack at 2,500 ps, slow corner, after synthesis and pre-placement fanout buffering | 0 ps or more | 409 ps worst (solver in `hk_sfu`), 628,357 cells at production size | `make synth` |
 
 The precision study uses a loading factor of 0.01. With less loading the
@@ -111,8 +122,12 @@ error of 0.40 dB at 0.001, and 490 of 500 and 0.80 dB at 0.0001
 
 Each line is a check that is not met or not built, with its reason.
 
-- `make coverage` is not built, so the 90 % line and branch coverage target
-  and the test plan's cover points are not measured.
+- Seventeen cover points of the test plan in `doc/verification.rst` are not
+  yet in the design or the top-level testbench, and five cover points of
+  `hk_iqc` carry labels outside the plan, so `make coverage` fails on them.
+- Verilator does not count an `if` arm that ends in `return`, and leaves
+  other arms of such functions without counters, so the binary16 and
+  binary32 conversion functions of `hk_pkg` are measured only in part.
 - `make pnr` is not built. No layout, hold check at the fast corner, or
   gate-level test of the synthesized netlist from unknown state in Icarus has
   been run. The full design is 628,357 cells, well past the 40,000
@@ -128,19 +143,22 @@ Each line is a check that is not met or not built, with its reason.
   clocks). Timed alone with the same port budgets, `hk_cfma` misses by
   123 ps on paths from its operand ports, which in the full design come
   from registers and pass.
-- The proofs of `make formal` cover units one at a time. The tag path through
-  the whole top is proved at every unit boundary, not as one model, and the
-  latency bound is composed from the unit phase proofs by the argument in
-  `doc/verification.rst`. The properties of the proof harnesses run in
-  SymbiYosys only, not also as concurrent assertions in Verilator.
-- `make lint elab test` took 13.5 minutes on 8 cores while other builds ran,
-  above the ten-minute aim. The full CI command took 21.9 minutes.
+- The proofs of `make formal` run at the proof size only. The whole-top
+  proof `top_order` covers order, one record per push and the latency bound
+  at the ports of `hk_rsp` with the corrector and the arithmetic cut. Its
+  time bounds need a write response within 64 cycles, a condition that the
+  specification's Latency bound section does not state. The properties of the
+  unit proof harnesses run in SymbiYosys only, not also as concurrent
+  assertions in Verilator (those of `top_order` also run in `top_proof`).
+- `make lint elab test` is above the ten-minute aim. With coverage counters
+  and `CORES=6` it took about 39 minutes while other builds and a layout
+  loaded the machine (load average 15 to 30 on 8 cores): 29 s for lint and
+  elaboration, 3.2 minutes for the vectors and 35.5 minutes for the tests.
+  The longest test, `iqc_top_w18`, took 23.5 minutes of that alone (6.5 to
+  build, 17 to run). The full CI command was not timed with coverage.
 - A nonfinite D cannot arise from 16-bit samples once the gain check has
   passed, so the solver's nonfinite-D path is tested by forcing its internal
   register in the `sfu` unit test.
-- The lane overflow status cannot be set by any lane operation (see the
-  specification, Lane arithmetic), so the `lane_overflow` record flag is
-  never set and its fold is untested.
 - The result writer has one record in flight at a time, so a slow write
   response delays the next record's address.
 
