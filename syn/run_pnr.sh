@@ -15,8 +15,7 @@ command -v openroad >/dev/null || { echo "pnr: openroad not found" >&2; exit 1; 
 
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" HK_ROOT="$root"
   DESIGN_NAME="$design" HK_DEFINES="$defines" FLOW_VARIANT=pnr
-  WORK_HOME="$work/$design" NUM_CORES="${NUM_CORES:-4}"
-  POST_FINAL_REPORT_TCL="$root/syn/pnr_corners.tcl")
+  WORK_HOME="$work/$design" NUM_CORES="${NUM_CORES:-4}")
 log="$work/$design.${PNR_TARGET:-finish}.log"
 
 # A run with other defines starts afresh, because the flow does not see them change.
@@ -41,4 +40,13 @@ if ! nice -n 5 "${flow[@]}" "${PNR_TARGET:-finish}" >"$log" 2>&1; then
   echo "pnr: flow failed for $design, log in $log" >&2
   exit 1
 fi
-"${flow[@]}" elapsed >"$work/$design/elapsed.txt" 2>&1
+"${flow[@]}" elapsed >"$work/$design/elapsed.txt" 2>>"$log"
+
+# TIMING PER CORNER
+# The flow's own report gives the worst slack over both corners only.
+if [ "${PNR_TARGET:-finish}" = finish ] &&
+  ! "${flow[@]}" run RUN_SCRIPT="$root/syn/pnr_corners.tcl" RUN_LOG_NAME_STEM=6_corners >"$work/$design.corners.log" 2>&1; then
+  tail -n 30 "$work/$design.corners.log"
+  echo "pnr: corner timing failed for $design" >&2
+  exit 1
+fi
