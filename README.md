@@ -98,6 +98,8 @@ once, `CORES / THREADS`, and how many threads build each one.
 - `make model` runs the 500-trial precision study of the bit-exact model,
   and `make synth` synthesizes and times the production-size design with
   the OpenROAD flow.
+- `make pnr` lays out each unit with the OpenROAD flow, outside CI (see
+  Layout per unit below).
 
 ## Measured results
 
@@ -118,6 +120,85 @@ bit-exact model still meets 95 %, with 499 of 500 hits and a worst power
 error of 0.40 dB at 0.001, and 490 of 500 and 0.80 dB at 0.0001
 (`dv/model/precision.py --lam`, the script behind `make model`).
 
+## Layout per unit
+
+`make pnr` lays out each unit as a design of its own with the stock OpenROAD
+flow, driven by `syn/config.mk` and `syn/constraint.sdc` with `DESIGN_NAME`
+set to the unit. Every run uses one 2,500 ps clock, the WC and BC corners
+and the RAM macros behind the wrappers (`HK_SYNTH_MACROS`). The make variable
+`HK_DEFINES` adds defines to one run of the flow, for example
+`HK_DEFINES=-D HK_PROOF_SIZE` for the gate-level netlist. `syn/run_pnr.sh`
+runs the flow for one design and records its commit and defines beside the
+reports. The flow's own reports give the worst slack over both corners only,
+so `syn/pnr_corners.tcl` then loads the routed design and its extracted
+parasitics in the flow and writes the worst setup and hold slack of each
+corner. `syn/pnr_check.py` reads the flow's reports of every design and
+fails on a missing report, an unparsed line, an unrouted net, a router DRC
+violation or a negative slack. `PNR_DESIGNS` selects the designs.
+
+Each unit's ports face registers of its neighbours in the top, so a unit
+keeps the SDC's port delays on every port but the clock (maximum 40 % of the
+cycle, minimum 20 ps on inputs and -20 ps on outputs).
+
+A unit past about 50,000 cells is laid out with fewer identical slices. The
+define changes the slice count of that run only, and the parameters and RTL
+are otherwise the product's. The cell counts below are from the flow's
+synthesis of each unit alone at commit dd481ca.
+
+| Unit | Cells, production size | Layout size | Reason |
+|---|---|---|---|
+| `hk_ctl` | 24,501 | production | |
+| `hk_sfu` | 40,520 | production | |
+| `hk_spec` | 28,005 | production | |
+| `hk_snap` | 51,119 | production | It has no identical slices. Its two row buffers hold one 48-element row each. |
+| `hk_iqc` | 72,725 | 2 of 16 channels, `-D HK_LAYOUT_CHANNELS=2`, 21,157 cells | The moment store and the coefficient registers are per-channel slices. |
+| `hk_cfma` | 233,908 | 1 of 8 lanes, `-D HK_LAYOUT_LANES=1` | The eight lanes are identical. |
+| `hk_cov` | 77,034 | none | The store holds the 136 upper-triangle elements whatever the lane count, so fewer lanes move slots between lanes and do not shrink it. |
+| `hk_chol` | 127,177 | none | The factor datapath (47,341 cells) and the factor store (25,976) are single, and fewer lanes give each lane more chains and a deeper z register file. |
+
+We ran the layout of `hk_iqc` to the end and of `hk_sfu` up to global
+routing. The figures come from the flow's reports as `syn/pnr_check.py`
+reads them, and the slacks are after extraction of the routed design.
+
+| Design | Size or parameters | Cells, synthesis (placed) | Core area | WC setup | WC hold | BC setup | BC hold | Routed nets | Router DRC | Wall time | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `hk_iqc` at cb2dff9 | 2 channels, `-D HK_LAYOUT_CHANNELS=2` | 21,157 (24,874) | 6,711 um^2 | 113.8 ps | 52.3 ps | 256.6 ps | -3.4 ps, 49 endpoints | 23,840 | 0 | 29 min | `make pnr PNR_DESIGNS=hk_iqc` |
+| `hk_sfu` at dd481ca | production | 40,520 | 12,743 um^2 | not finished | not finished | not finished | not finished | not finished | not finished | stopped after 106 min | `make pnr PNR_DESIGNS=hk_sfu` |
+| `hk_ctl`, `hk_spec`, `hk_snap`, `hk_cfma` | as above | | | not run | | | | | | | `make pnr` |
+
+Known issues of the layout:
+
+- `hk_iqc` misses hold at the BC corner on 49 endpoints by 0.1 to 3.4 ps
+  after extraction. The worst path runs from `pend_coef_q[7]` through one
+  OA21x2 to `active_q[7]`, an asynchronous-reset flop with 13.3 ps of hold
+  time. All 49 are short register-to-register paths (42 from `active_q` to
+  itself, two from `pend_coef_q` to `active_q`, three from
+  `u_moments/window_wlog_q` to `solve_wlog_o`, one in `seq_expect_q` and one
+  from `u_moments/square_channel_q` to `u_moments/accum_channel_q`). Setup
+  holds at both corners and routing is clean. The flow repaired hold at
+  clock tree synthesis and global routing with a margin of 0 ps on estimated
+  parasitics, so the fix is a hold margin (`HOLD_SLACK_MARGIN`) in the flow
+  configuration and a re-run, not an RTL change. That re-run has not been
+  done.
+- The layout of `hk_sfu` was stopped in detailed routing, after 106 minutes,
+  when the machine's free memory fell below 4 GB with the router at 13 GB.
+  At global routing the flow reported 46,066 nets, a worst setup slack of
+  301.0 ps and a worst hold slack of 0.03 ps over both corners
+  (`5_1_grt.json`). No routed figure exists.
+- `hk_ctl`, `hk_spec`, `hk_snap` and `hk_cfma` (one lane) have not been laid
+  out, for lack of time on a shared machine. One layout ran at a time, and
+  `hk_snap` at 51,119 cells would need about as long as `hk_sfu`.
+- `hk_cov` and `hk_chol` are not laid out at any size, for the reasons in
+  the table above. They need a layout split below the unit, which `make pnr`
+  does not have.
+- The flow ran the `hk_iqc` synthesis and floorplan steps twice, the second
+  time at ae65f5a after an unrelated merge. The synthesized netlist was
+  identical (same database checksum), and the placement and routing come
+  from the first run.
+- The SDC cuts timing from `rst_ni`, which is right for the top's
+  asynchronous reset input. A unit's `rst_ni` is driven by the synchronizer
+  in the top, so the unit layouts do not time reset recovery and removal.
+
 ## Known issues
 
 Each line is a check that is not met or not built, with its reason.
@@ -128,10 +209,10 @@ Each line is a check that is not met or not built, with its reason.
 - Verilator does not count an `if` arm that ends in `return`, and leaves
   other arms of such functions without counters, so the binary16 and
   binary32 conversion functions of `hk_pkg` are measured only in part.
-- `make pnr` is not built. No layout, hold check at the fast corner, or
-  gate-level test of the synthesized netlist from unknown state in Icarus has
-  been run. The full design is 628,357 cells, well past the 40,000
-  cells at which layout has to go unit by unit or at reduced size.
+- `make pnr` does not pass. Only `hk_iqc` has been laid out to the end, at
+  two channels, and it misses hold at the BC corner by 3.4 ps. See Layout
+  per unit above. The gate-level test of the synthesized netlist from
+  unknown state in Icarus is not part of `make pnr`.
 - `make synth` times data pins before placement with ideal clocks and wire
   load models, so its slack does not include placement, wires or the clock
   tree. The 409 ps figure is taken after `repair_design -pre_placement`
