@@ -61,13 +61,16 @@ synth:
 
 # LAYOUT PER UNIT
 # Units past about 50,000 cells are laid out with fewer identical slices.
-PNR_DESIGNS ?= hk_sfu hk_iqc hk_snap hk_ctl hk_spec hk_chol hk_cov hk_cfma
+# hk_cov and hk_chol have none that shrink them, so they are not laid out and
+# the check fails on their missing reports.
+PNR_DESIGNS ?= hk_sfu hk_iqc hk_snap hk_ctl hk_spec hk_cfma
+PNR_UNSPLIT := hk_cov hk_chol
 PNR_DEFINES_hk_iqc := -D HK_LAYOUT_CHANNELS=2
 PNR_DEFINES_hk_cfma := -D HK_LAYOUT_LANES=1
 
 pnr:
 	$(foreach design,$(PNR_DESIGNS),bash syn/run_pnr.sh $(BUILD)/pnr $(design) "$(PNR_DEFINES_$(design))";)
-	$(PYTHON) syn/pnr_check.py $(BUILD)/pnr $(PNR_DESIGNS)
+	$(PYTHON) syn/pnr_check.py $(BUILD)/pnr $(PNR_DESIGNS) $(PNR_UNSPLIT)
 
 # MUTANTS
 mutants: vectors

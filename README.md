@@ -134,7 +134,9 @@ so `syn/pnr_corners.tcl` then loads the routed design and its extracted
 parasitics in the flow and writes the worst setup and hold slack of each
 corner. `syn/pnr_check.py` reads the flow's reports of every design and
 fails on a missing report, an unparsed line, an unrouted net, a router DRC
-violation or a negative slack. `PNR_DESIGNS` selects the designs.
+violation or a negative slack. `PNR_DESIGNS` selects the designs to lay
+out, and the check always lists `hk_cov` and `hk_chol` too, which fail as not
+laid out.
 
 Each unit's ports face registers of its neighbours in the top, so a unit
 keeps the SDC's port delays on every port but the clock (maximum 40 % of the
