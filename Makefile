@@ -10,7 +10,7 @@ THREADS   ?= 2
 export TMPDIR := /tmp
 export CORES THREADS
 
-.PHONY: all lint elab test coverage vectors model synth gates mutants regs clean
+.PHONY: all lint elab test coverage vectors model synth gates pnr mutants regs clean
 
 all: lint elab test
 
@@ -66,6 +66,20 @@ GATES_NETLIST ?= $(BUILD)/synth/results/asap7/hk_rsp/synth/1_2_yosys.v
 
 gates: vectors
 	bash scripts/run_gates.sh $(BUILD) $(GATES_NETLIST)
+
+# LAYOUT PER UNIT
+# Units past about 50,000 cells are laid out with fewer identical slices.
+# hk_cov and hk_chol have none that shrink them, so they are not laid out and
+# the check fails on their missing reports.
+PNR_DESIGNS ?= hk_sfu hk_iqc hk_snap hk_ctl hk_spec hk_cfma
+PNR_UNSPLIT := hk_cov hk_chol
+PNR_DEFINES_hk_iqc := -D HK_LAYOUT_CHANNELS=2
+PNR_DEFINES_hk_cfma := -D HK_LAYOUT_LANES=1
+
+pnr:
+	$(foreach design,$(PNR_DESIGNS),bash syn/run_pnr.sh $(BUILD)/pnr $(design) "$(PNR_DEFINES_$(design))";)
+	$(MAKE) gates
+	$(PYTHON) syn/pnr_check.py $(BUILD)/pnr $(PNR_DESIGNS) $(PNR_UNSPLIT)
 
 # MUTANTS
 mutants: vectors

@@ -6,7 +6,6 @@ export HK_ROOT      ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export VERILOG_FILES = $(shell sed -n 's|^rtl/|$(HK_ROOT)/rtl/|p' $(HK_ROOT)/rtl/hk_rsp.f)
 export VERILOG_INCLUDE_DIRS = $(HK_ROOT)/rtl
 export VERILOG_DEFINES = -D HK_SYNTH_MACROS
-export VERILOG_DEFINES += $(HK_DEFINES)
 export SDC_FILE      = $(HK_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
@@ -33,3 +32,9 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# LAYOUT AND GATE-LEVEL RUNS
+# HK_DEFINES adds defines to one run, such as -D HK_PROOF_SIZE for the
+# gate-level test or a reduced lane count for the layout of a large unit.
+HK_DEFINES ?=
+export VERILOG_DEFINES += $(HK_DEFINES)

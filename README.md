@@ -108,11 +108,12 @@ once, `CORES / THREADS`, and how many threads build each one.
   `m_axis_tvalid_o` and `irq_o` are known. Three runs go in parallel: the
   model's directed host script (every record bit for bit), the corrector
   stream `iqc_main` up to the register check after its first coefficient
-  swap (every output beat and its cycle), and a reset of the production
-  netlist that `make synth` leaves (or `GATES_NETLIST`). It ends with
-  `N passed, N failed` and is not part of CI. `GATES_RECORDS=N` and
-  `GATES_STREAM_CYCLES=N` cut the two proof-size runs short for a quick
-  look, since the stream run alone takes hours.
+  swap, and a reset of the production netlist that `make synth` leaves (or
+  `GATES_NETLIST`). `GATES_RECORDS=N` and `GATES_STREAM_CYCLES=N` cut the
+  two proof-size runs short, since the stream run alone takes hours.
+- `make pnr` lays out each unit with the OpenROAD flow (see Layout per unit
+  below), runs `make gates` and checks the flow's reports. It is not part of
+  CI.
 
 ## Measured results
 
@@ -125,69 +126,113 @@ once, `CORES / THREADS`, and how many threads build each one.
 | image rejection after correction, 2^16-sample windows | 45 dB | 53.6 to 63.7 dB on 16 channels, 1.528 and 30 degrees and a sweep to 35 degrees | `make test` (`iqc_top`) |
 | lane results against SoftFloat `mulAdd` where one product is zero | all match | 1,000,000 of 1,000,000 | `make test` (`cfma`) |
 | reciprocal and rsqrt correctly rounded | all | 25.3 million results, three full significand sweeps | `make test` (`sfu`) |
-| line and branch coverage over `rtl/` | 90 % each | 99.8 % of lines, 99.9 % of branches | `make coverage` |
-| setup slack at 2,500 ps, slow corner, after synthesis and pre-placement fanout buffering | 0 ps or more | 409 ps worst (solver in `hk_sfu`), 628,357 cells at production size | `make synth` |
-| records bit-exact against the model, proof-size netlist in Icarus from unknown state | all | 59 of 59, the whole directed host script with a reset in it, 21,556 cycles | `make gates` (`proof_requests`) |
-| control outputs known after reset from unknown state, proof-size netlist | known | from `rst_n` falling, before the first clock edge, and on every one of 21,556 later cycles | `make gates` (`proof_requests`) |
-| control outputs known after reset from unknown state, production netlist | known | from `rst_n` falling, before the first clock edge, and on 41 cycles with the first register read after reset | `make gates` (`production`) |
+| line and branch coverage over `rtl/`, after exclusions | 90 % each | COVERAGE_FIGURE | `make coverage` |
+| cover points of the test plan hit | all | COVERPOINT_FIGURE | `make coverage` |
+| whole-top proof at proof size: one record per push, push order, latency bound | proved | unbounded, k-induction depth 8 | `make formal` (`top_order`) |
+| setup slack at 2,500 ps, slow corner, full design at production size | 0 ps or more | SYNTH_FIGURE | `make synth` |
+| records bit-exact, proof-size netlist in Icarus from unknown state | all | 59 of 59, the whole directed host script with a reset in it, 21,556 cycles | `make gates` |
+| control outputs known after reset from unknown state, proof-size and production netlists | known | from `rst_n` falling, before the first clock edge, on every later cycle of each run | `make gates` |
+| time of `make lint elab test` | 10 minutes | LET_TIME | `.ci/run` |
+| time of the whole CI command | 30 minutes | CI_TIME | `.ci/run` |
 
 The precision study uses a loading factor of 0.01. With less loading the
 bit-exact model still meets 95 %, with 499 of 500 hits and a worst power
 error of 0.40 dB at 0.001, and 490 of 500 and 0.80 dB at 0.0001
 (`dv/model/precision.py --lam`, the script behind `make model`).
 
+## Layout per unit
+
+The full design is far past the 40,000 cells at which layout goes unit by
+unit, so `make pnr` lays out each unit as a design of its own, from
+`syn/config.mk` and `syn/constraint.sdc` with `DESIGN_NAME` set to the unit,
+at 2,500 ps, WC and BC corners, with the RAM macros behind the wrappers.
+Each unit keeps the SDC's separate minimum and maximum delays on every port
+but the clock, because its ports face registers of its neighbours.
+`syn/pnr_corners.tcl` writes the setup and hold slack of each corner from
+the routed design, and `syn/pnr_check.py` fails on a missing report, an
+unparsed line, an unrouted net, a router DRC violation or a negative slack.
+A unit past about 50,000 cells is laid out with fewer identical slices, set
+by a define for that run only (`HK_LAYOUT_LANES`, `HK_LAYOUT_CHANNELS`).
+
+| Unit | Cells, production size | Layout size |
+|---|---|---|
+| `hk_ctl` | 24,501 | production |
+| `hk_sfu` | 40,520 | production |
+| `hk_spec` | 28,005 | production |
+| `hk_snap` | 51,119 | production, no identical slices |
+| `hk_iqc` | 72,725 | 2 of 16 channels |
+| `hk_cfma` | 233,908 | 1 of 8 lanes |
+| `hk_cov` | 77,034 | none yet, fewer lanes do not shrink its store |
+| `hk_chol` | 127,177 | none yet, its factor datapath and store are single |
+
+The cell counts are from the flow's synthesis of each unit alone at commit
+dd481ca. The layouts run so far:
+
+| Design | Size | Cells, synthesis (placed) | Core area | WC setup | WC hold | BC setup | BC hold | Routed nets | Router DRC | Wall time | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `hk_iqc` at cb2dff9 | 2 channels | 21,157 (24,874) | 6,711 um^2 | 113.8 ps | 52.3 ps | 256.6 ps | -3.4 ps, 49 endpoints | 23,840 | 0 | 29 min | `make pnr PNR_DESIGNS=hk_iqc` |
+| `hk_sfu` at dd481ca | production | 40,520 | 12,743 um^2 | stopped in detailed routing | | | | | | 106 min | `make pnr PNR_DESIGNS=hk_sfu` |
+
 ## Known issues
 
 Each line is a check that is not met or not built, with its reason.
 
-- Seventeen cover points of the test plan in `doc/verification.rst` are not
-  yet in the design or the top-level testbench, and five cover points of
-  `hk_iqc` carry labels outside the plan, so `make coverage` fails on them.
+- `top_irq_race` fails. A register write lands one cycle later than the
+  interface document's Registers section states (the new value shows in the
+  second cycle after the setup cycle, not the first). So a write of one to a
+  status bit decided in the cycle of its event clears the bit instead of
+  losing to the event, and `irq_o` follows `IRQ_STATUS` and `IRQ_ENABLE`
+  writes one cycle late. No record or sample is affected.
+- `iqc_top_race` fails. A corrector solve reaches `IQC_WINDOWS` and `irq_o`
+  one cycle after the cycle in which it meets the swap rule. With a set
+  pending, a solve that the ports show in cycle c and a chirp-marked channel
+  0 sample in the input register in cycle c, the interface's Where requests
+  meet table gives a swap of the older set and the new set pending without
+  overrun. The design swaps in the new set and sets the overrun bit. Every
+  sample uses a solved and accepted set, and a marker one cycle earlier gives
+  the documented outcome.
+- `make pnr` does not pass. Only `hk_iqc` (two channels) has been laid out
+  to the end, and it misses hold at the BC corner by 3.4 ps on 49 short
+  register-to-register paths (worst `pend_coef_q[7]` through one OA21x2 to
+  `active_q[7]`). The flow repaired hold with a 0 ps margin on estimated
+  parasitics, so the next attempt adds a hold margin (`HOLD_SLACK_MARGIN`)
+  and re-runs. The `hk_sfu` layout was stopped in detailed routing when the
+  shared machine ran short of memory (46,066 nets, 301 ps setup and 0.03 ps
+  hold at global routing). `hk_ctl`, `hk_spec`, `hk_snap` and `hk_cfma` have
+  not been laid out yet, and `hk_cov` and `hk_chol` need a layout split
+  below the unit that `make pnr` does not have.
+- The unit layouts do not time reset recovery and removal, because the SDC
+  cuts timing from `rst_ni`, which in the top comes from the synchronizer.
+- `make gates` has not run to its end. The corrector stream has to pass
+  2^14 samples of each channel before the first set is solved, so its run up
+  to the check after the first swap is 341,305 cycles, about 7 hours in
+  Icarus on the 242,460-cell proof-size netlist with a core to itself. It
+  was stopped after 20,000 cycles with 19,129 output beats equal to the
+  model and none different, so no coefficient swap has been checked at gate
+  level. At proof size every RAM is built of flops and the production
+  netlist gets a reset and one register read, so the macro models have seen
+  no traffic. Their Liberty files do not say what a read of the word being
+  written returns, and our models return unknown there, while the
+  register-file wrapper returns the old word. The production netlist checked
+  was synthesized before the last change to `hk_chol_subst`, whose cycle
+  behaviour is the same.
+SYNTH_ISSUE
+- `make synth` times data pins before placement with ideal clocks and wire
+  load models, so its slack does not include placement, wires or the clock
+  tree, and hold is not checked there (ideal clocks show up to 49 ps of hold
+  violation on input endpoints).
+- The proofs of `make formal` run at the proof size only. The time bounds of
+  `top_order` hold under the conditions of the specification's Latency
+  bound section (ring not full, write channel ready, write response within
+  64 cycles) and a 64-cycle memory, and reset is applied in the first cycle
+  only.
 - Verilator does not count an `if` arm that ends in `return`, and leaves
   other arms of such functions without counters, so the binary16 and
   binary32 conversion functions of `hk_pkg` are measured only in part.
-- `make pnr` is not built. No layout, hold check at the fast corner, or
-  gate-level test of the synthesized netlist from unknown state in Icarus has
-  been run. The full design is 628,357 cells, well past the 40,000
-  cells at which layout has to go unit by unit or at reduced size.
-- `make gates` has not run to its end. The corrector stream has to pass
-  at least 2^14 samples of each of the 16 channels before the first set is
-  solved, so its run up to the register check after the first swap is
-  341,305 cycles. Icarus ran the 242,460-cell proof-size netlist through
-  20,000 of them in 64 minutes on the shared build machine, with about 40 %
-  of a core, so the whole run would take about 18 hours there. We stopped
-  it at that point, with 19,129 output beats equal to the model and none
-  different, so no coefficient swap has been checked at gate level. At
-  proof size every RAM is below the macro threshold and built of flops,
-  and the production netlist gets a reset and one register read only, so
-  the memory macro models have not been exercised with traffic.
-- `make synth` times data pins before placement with ideal clocks and wire
-  load models, so its slack does not include placement, wires or the clock
-  tree. The 409 ps figure is taken after `repair_design -pre_placement`
-  buffers the nets that synthesis left unbuffered. Without that step one
-  net, the row select `build_row_q[0]` in `hk_chol_subst` that fans out to
-  the `wmask_in` pins of the eight z register files, shows -12,817 ps, so
-  the result depends on layout buffering that net. Hold is not checked
-  (236 input endpoints show up to 49 ps of hold violation with ideal
-  clocks). Timed alone with the same port budgets, `hk_cfma` misses by
-  123 ps on paths from its operand ports, which in the full design come
-  from registers and pass.
-- The proofs of `make formal` run at the proof size only. The whole-top
-  proof `top_order` covers order, one record per push and the latency bound
-  at the ports of `hk_rsp` with the corrector and the arithmetic cut. Its
-  time bounds need a write response within 64 cycles, a condition that the
-  specification's Latency bound section does not state. The properties of the
-  unit proof harnesses run in SymbiYosys only, not also as concurrent
-  assertions in Verilator (those of `top_order` also run in `top_proof`).
-- `make lint elab test` is above the ten-minute aim. With coverage counters
-  and `CORES=6` it took about 39 minutes while other builds and a layout
-  loaded the machine (load average 15 to 30 on 8 cores): 29 s for lint and
-  elaboration, 3.2 minutes for the vectors and 35.5 minutes for the tests.
-  The longest test, `iqc_top_w18`, took 23.5 minutes of that alone (6.5 to
-  build, 17 to run). The full CI command was not timed with coverage.
-- A nonfinite D cannot arise from 16-bit samples once the gain check has
-  passed, so the solver's nonfinite-D path is tested by forcing its internal
-  register in the `sfu` unit test.
+- The solver's check of a nonfinite `rsqrt(D)` cannot be reached from
+  16-bit samples once D has passed its finite and positive check. It is
+  kept as a guard on a value that feeds the coefficients, tested by forcing
+  its register in the `sfu` unit test and excluded from coverage as such.
+CI_ISSUE
 - The result writer has one record in flight at a time, so a slow write
   response delays the next record's address.
-
