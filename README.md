@@ -59,11 +59,12 @@ into Capon angle spectra with bit-reproducible covariance.
 | `dv/tb/` | unit and top-level testbenches, `tests.list` |
 | `dv/tests/cases/` | inputs written by the project |
 | `dv/mutants/` | mutant table, equivalence proof and waivers |
-| `dv/formal/` | SymbiYosys proofs and their harnesses |
+| `dv/formal/` | SymbiYosys proofs, their harnesses and property modules |
+| `dv/coverage/` | coverage exclusions and their reasons |
 | `dv/gates/` | Icarus testbench for the synthesized netlist, memory macro models |
 | `doc/` | specification, interface, microarchitecture, verification, review |
-| `syn/` | OpenROAD flow configuration and constraints |
-| `sw/` | C register header, generated from `doc/interface.rst` |
+| `syn/` | OpenROAD flow configuration, constraints, layout and report scripts |
+| `sw/` | C register header, generated from the register tables of `doc/interface.rst` and the record flags of `doc/specification.rst` |
 
 ## Running
 
