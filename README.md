@@ -127,14 +127,14 @@ once, `CORES / THREADS`, and how many threads build each one.
 | image rejection after correction, 2^16-sample windows | 45 dB | 53.6 to 63.7 dB on 16 channels, 1.528 and 30 degrees and a sweep to 35 degrees | `make test` (`iqc_top`) |
 | lane results against SoftFloat `mulAdd` where one product is zero | all match | 1,000,000 of 1,000,000 | `make test` (`cfma`) |
 | reciprocal and rsqrt correctly rounded | all | 25.3 million results, three full significand sweeps | `make test` (`sfu`) |
-| line and branch coverage over `rtl/`, after exclusions | 90 % each | COVERAGE_FIGURE | `make coverage` |
-| cover points of the test plan hit | all | COVERPOINT_FIGURE | `make coverage` |
+| line and branch coverage over `rtl/`, after exclusions | 90 % each | 100 % of lines (2,512) and of branches (1,022), every unit at 100 % | `make coverage` |
+| cover points of the test plan hit | all | 28 of 28, fewest hits 1 (`IqcSolveAtSwap`) | `make coverage` |
 | whole-top proof at proof size: one record per push, push order, latency bound | proved | unbounded, k-induction depth 8 | `make formal` (`top_order`) |
-| setup slack at 2,500 ps, slow corner, full design at production size | 0 ps or more | SYNTH_FIGURE | `make synth` |
+| setup slack at 2,500 ps, slow corner, full design at production size | 0 ps or more | 383.8 ps after pre-placement buffering (lanes of `hk_cfma`), 607.5 ps before it with no endpoint failing, 629,795 cells | `make synth` |
 | records bit-exact, proof-size netlist in Icarus from unknown state | all | 59 of 59, the whole directed host script with a reset in it, 21,556 cycles | `make gates` |
 | control outputs known after reset from unknown state, proof-size and production netlists | known | from `rst_n` falling, before the first clock edge, on every later cycle of each run | `make gates` |
-| time of `make lint elab test` | 10 minutes | LET_TIME | `.ci/run` |
-| time of the whole CI command | 30 minutes | CI_TIME | `.ci/run` |
+| time of `make lint elab test`, clean clone, 8 cores | 10 minutes | 17.7 minutes, with the pip installs and the vectors | `.ci/run` |
+| time of the whole CI command, clean clone, 8 cores | 30 minutes | 27.2 minutes | `.ci/run` |
 
 The precision study uses a loading factor of 0.01. With less loading the
 bit-exact model still meets 95 %, with 499 of 500 hits and a worst power
@@ -217,7 +217,12 @@ Each line is a check that is not met or not built, with its reason.
   register-file wrapper returns the old word. The production netlist checked
   was synthesized before the last change to `hk_chol_subst`, whose cycle
   behaviour is the same.
-SYNTH_ISSUE
+- The `make synth` figures are from commit 04827c9. The RTL changes after
+  it remove an unused package function and add the layout-only defines, so
+  the netlist is the same. Timed alone in an earlier synthesis with the
+  same port budgets, `hk_cfma` missed by 123 ps on paths from its operand
+  ports, which in the full design come from registers and pass, so its unit
+  layout may need an RTL change.
 - `make synth` times data pins before placement with ideal clocks and wire
   load models, so its slack does not include placement, wires or the clock
   tree, and hold is not checked there (ideal clocks show up to 49 ps of hold
@@ -234,6 +239,14 @@ SYNTH_ISSUE
   16-bit samples once D has passed its finite and positive check. It is
   kept as a guard on a value that feeds the coefficients, tested by forcing
   its register in the `sfu` unit test and excluded from coverage as such.
-CI_ISSUE
+- `make lint elab test` takes 17.7 minutes on a clean clone on 8 cores,
+  above the ten-minute aim (a synthesis used one core alongside). Lint,
+  elaboration, the pip installs and the vectors take about 3 minutes, and
+  the tests run as 4 jobs of 2 build threads, longest first. The longest
+  test, `iqc_top_w18`, needs 87 s to build and 553 s to run, so the tests
+  cannot finish in under 10.7 minutes as they are. A second run with 8 jobs
+  of one build thread built each test about twice as slowly and was not
+  faster. Sharing one build among the top-level tests that differ only in
+  their test program is the next step.
 - The result writer has one record in flight at a time, so a slow write
   response delays the next record's address.
