@@ -245,8 +245,8 @@ Each line is a check that is not met or not built, with its reason.
   the tests run as 4 jobs of 2 build threads, longest first. The longest
   test, `iqc_top_w18`, needs 87 s to build and 553 s to run, so the tests
   cannot finish in under 10.7 minutes as they are. A second run with 8 jobs
-  of one build thread built each test about twice as slowly and was not
-  faster. Sharing one build among the top-level tests that differ only in
+  of one build thread (`THREADS=1`, nothing else running, no installs) took
+  16.1 minutes, with each build about twice as slow. Sharing one build among the top-level tests that differ only in
   their test program is the next step.
 - The result writer has one record in flight at a time, so a slow write
   response delays the next record's address.
