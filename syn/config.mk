@@ -38,3 +38,8 @@ export MACRO_PLACE_HALO = 2 2
 # gate-level test or a reduced lane count for the layout of a large unit.
 HK_DEFINES ?=
 export VERILOG_DEFINES += $(HK_DEFINES)
+
+# Hold is repaired on estimated parasitics before routing. The margin keeps
+# the routed design at zero or more hold slack at the fast corner, where the
+# first layout of hk_iqc missed by 3.4 ps with no margin.
+export HOLD_SLACK_MARGIN = 20
