@@ -26,6 +26,8 @@ module hk_cfma_real
   localparam int unsigned HALF_SIG_W = HALF_MAN_W + 1;
   localparam int unsigned HALF_SIGN = HALF_EXP_W + HALF_MAN_W;
   localparam int unsigned PROD_W = 2 * HALF_SIG_W;
+  localparam int unsigned CSA_COUNT = HALF_SIG_W - 2;
+  localparam int unsigned CSA_ROWS = HALF_SIG_W + 2 * CSA_COUNT;
   localparam int unsigned PROD_EXP_W = HALF_EXP_W + 1;
   localparam int unsigned PROD_EXP_MIN = 2;
   localparam int unsigned PROD_EXP_MAX = 60;
@@ -79,16 +81,39 @@ module hk_cfma_real
     end
   end
 
-  logic [1:0][PROD_W-1:0] prod_d;
+  // Stage 1 starts late behind the operand ports, so it holds no carry chain.
+  // Each product leaves it as a carry-save pair, and stage 2 adds the pair.
+  logic [PROD_W-1:0] csa_row[2][CSA_ROWS];
+  logic [1:0][PROD_W-1:0] prod_sum_d;
+  logic [1:0][PROD_W-1:0] prod_carry_d;
   logic [1:0][PROD_EXP_W-1:0] prod_exp_d;
   logic [1:0] prod_sign_d;
   logic [1:0] prod_invalid;
   logic [1:0] prod_nan;
   logic [1:0] prod_inf;
 
+  // Every compressor takes the three oldest rows and appends its sum and
+  // carry, which gives a tree of five levels for eleven rows. Carries out of
+  // the top bit drop, because the pair only has to add up modulo 2^22.
   always_comb begin
     for (int j = 0; j < 2; j++) begin
-      prod_d[j] = half_sig[2*j] * half_sig[2*j+1];
+      for (int unsigned row = 0; row < HALF_SIG_W; row++) begin
+        csa_row[j][row] = half_sig[2*j+1][row] ? PROD_W'(half_sig[2*j]) << row : '0;
+      end
+      for (int unsigned step = 0; step < CSA_COUNT; step++) begin
+        csa_row[j][HALF_SIG_W+2*step] = csa_row[j][3*step] ^ csa_row[j][3*step+1] ^
+            csa_row[j][3*step+2];
+        csa_row[j][HALF_SIG_W+2*step+1] = ((csa_row[j][3*step] & csa_row[j][3*step+1]) |
+            (csa_row[j][3*step] & csa_row[j][3*step+2]) |
+            (csa_row[j][3*step+1] & csa_row[j][3*step+2])) << 1;
+      end
+      prod_sum_d[j]   = csa_row[j][CSA_ROWS-2];
+      prod_carry_d[j] = csa_row[j][CSA_ROWS-1];
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < 2; j++) begin
       prod_exp_d[j] = PROD_EXP_W'(half_exp[2*j]) + PROD_EXP_W'(half_exp[2*j+1]);
       prod_invalid[j] = (half_inf[2*j] && half_zero[2*j+1]) || (half_zero[2*j] && half_inf[2*j+1]);
       prod_nan[j] = half_nan[2*j] || half_nan[2*j+1] || prod_invalid[j];
@@ -118,7 +143,8 @@ module hk_cfma_real
   assign special_nan_d = (|prod_nan) || addend_nan || (inf_positive && inf_negative);
   assign special_inf_d = inf_positive || inf_negative;
 
-  logic [1:0][PROD_W-1:0] prod_q;
+  logic [1:0][PROD_W-1:0] prod_sum_q;
+  logic [1:0][PROD_W-1:0] prod_carry_q;
   logic [1:0][PROD_EXP_W-1:0] prod_exp_q;
   logic [1:0] prod_sign_q;
   f32_t mul_addend_q;
@@ -129,7 +155,8 @@ module hk_cfma_real
 
   always_ff @(posedge clk_i) begin
     if (enable_i[0]) begin
-      prod_q <= prod_d;
+      prod_sum_q <= prod_sum_d;
+      prod_carry_q <= prod_carry_d;
       prod_exp_q <= prod_exp_d;
       prod_sign_q <= prod_sign_d;
       mul_addend_q <= e_i;
@@ -144,6 +171,7 @@ module hk_cfma_real
   // STAGE 2: PRODUCT SUM AND ADDEND ALIGNMENT
   // ---------------------------------------------------------------------------
   // Both products go to one fixed grid of 2^-48, so their sum is exact.
+  logic [1:0][PROD_W-1:0] prod;
   logic [1:0][ALIGN_W-1:0] aligned;
   logic psum_subtract;
   logic [PSUM_W:0] psum_first;
@@ -156,7 +184,8 @@ module hk_cfma_real
 
   always_comb begin
     for (int j = 0; j < 2; j++) begin
-      aligned[j] = ALIGN_W'(prod_q[j]) << (prod_exp_q[j] - PROD_EXP_W'(PROD_EXP_MIN));
+      prod[j] = prod_sum_q[j] + prod_carry_q[j];
+      aligned[j] = ALIGN_W'(prod[j]) << (prod_exp_q[j] - PROD_EXP_W'(PROD_EXP_MIN));
     end
   end
 
@@ -168,10 +197,10 @@ module hk_cfma_real
   assign psum_negative = psum_subtract && psum_first[PSUM_W];
   assign psum_d = psum_negative ? psum_second : psum_first[PSUM_W-1:0];
   assign psum_sign_d = psum_negative ? prod_sign_q[1] : prod_sign_q[0];
-  assign psum_nonzero_d = ((prod_q[0] != '0) || (prod_q[1] != '0)) &&
+  assign psum_nonzero_d = ((prod[0] != '0) || (prod[1] != '0)) &&
       !(psum_subtract && (aligned[0] == aligned[1]));
-  assign products_negative_zero = (prod_q[0] == '0) && prod_sign_q[0] &&
-      (prod_q[1] == '0) && prod_sign_q[1];
+  assign products_negative_zero = (prod[0] == '0) && prod_sign_q[0] &&
+      (prod[1] == '0) && prod_sign_q[1];
 
   // addend placement
   logic [SINGLE_EXP_W-1:0] addend_exp;
