@@ -81,9 +81,11 @@ one wide carry chain each. Only the valid bits are reset.
    * - Stage
      - Work
    * - 1
-     - crossbar, operand classes, two 11 x 11 significand products
+     - crossbar, operand classes, two 11 x 11 significand products, each
+       left as a sum and a carry row by a tree of 3:2 compressors
    * - 2
-     - both products shifted to one 2^-48 grid and summed exactly in 81 bits,
+     - each product's two rows added, both products shifted to one 2^-48
+       grid and summed exactly in 81 bits,
        addend shifted into the sum window in parallel
    * - 3
      - product sum plus addend in a 134-bit window (2^-75 to 2^58)
