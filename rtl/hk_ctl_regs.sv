@@ -142,8 +142,8 @@ module hk_ctl_regs
   logic                                 take;
   logic                                 complete;
   logic                                 strobes_ok;
+  logic                                 reg_write;
   logic                                 is_tab;
-  logic                                 write_ok;
   logic                                 mapped;
   logic                                 read_only;
   logic                                 reg_error;
@@ -161,6 +161,7 @@ module hk_ctl_regs
   assign take       = psel_i && !xfer_q;
   assign complete   = psel_i && penable_i && ready_q;
   assign strobes_ok = pstrb_i == 4'hf;
+  assign reg_write  = take && pwrite_i && strobes_ok;
   assign is_tab     = word == REG_TAB_DATA;
   assign busy       = (queue_count_i != '0) || (in_flight_q != '0);
 
@@ -170,13 +171,15 @@ module hk_ctl_regs
   logic       push_write;
   logic [3:0] push_causes;
   logic       push_refused;
+  logic       push_accepted;
 
-  assign push_write = take && pwrite_i && strobes_ok && (word == REG_REQ_PUSH);
+  assign push_write = reg_write && (word == REG_REQ_PUSH);
   assign push_causes[CAUSE_FULL] = queue_count_i >= HK_QUEUE_W'(HK_QUEUE_DEPTH);
   assign push_causes[CAUSE_MISALIGNED] = req_addr_q[ALIGN_W-1:0] != '0;
   assign push_causes[CAUSE_NO_ADDR] = !staged_q;
   assign push_causes[CAUSE_DISABLED] = !queue_en_q;
   assign push_refused = push_write && (push_causes != '0);
+  assign push_accepted = push_write && (push_causes == '0);
 
   // ---------------------------------------------------------------------------
   // TABLE WINDOW
@@ -355,63 +358,29 @@ module hk_ctl_regs
     end
   end
 
-  assign tab_word  = (tab_sel_q == TAB_STEER) ? steer_rdata_i : cal_rdata_i;
-  assign write_ok  = take && pwrite_i && !is_tab && !reg_error;
-  assign pready_o  = ready_q;
+  assign tab_word = (tab_sel_q == TAB_STEER) ? steer_rdata_i : cal_rdata_i;
+  assign pready_o = ready_q;
   assign pslverr_o = ready_q && slverr_q;
-  assign prdata_o  = !ready_q ? '0 : (tab_read_q ? tab_word : rdata_q);
-  assign tab_o     = tab_q;
+  assign prdata_o = !ready_q ? '0 : (tab_read_q ? tab_word : rdata_q);
+  assign tab_o = tab_q;
 
   // ---------------------------------------------------------------------------
-  // WRITE REGISTER
+  // PUSH
   // ---------------------------------------------------------------------------
-  // A decided write, push or refusal lands one cycle later, so that the APB
-  // decode does not reach the load enables of every register. The next
-  // transfer is decided two cycles later at the earliest and sees it.
-  logic                   wr_q;
-  logic      [WORD_W-1:0] wr_word_q;
-  logic      [      31:0] wr_data_q;
-  logic                   push_q;
-  req_desc_t              push_desc_q;
-  logic                   refused_q;
-  logic      [       3:0] causes_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_q      <= 1'b0;
-      push_q    <= 1'b0;
-      refused_q <= 1'b0;
-    end else begin
-      wr_q      <= write_ok;
-      push_q    <= push_write && (push_causes == '0);
-      refused_q <= push_refused;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (write_ok) begin
-      wr_word_q <= word;
-      wr_data_q <= pwdata_i;
-    end
-    if (push_write) begin
-      push_desc_q <= '{
+  assign push_o = push_accepted;
+  assign push_desc_o = '{
           row_addr: req_addr_q,
           lambda: pwdata_i[31:16],
           cell_idx: pwdata_i[HK_CELL_W-1:0],
           tag: tag_q
       };
-    end
-    if (push_refused) begin
-      causes_q <= push_causes;
-    end
-  end
-
-  assign push_o      = push_q;
-  assign push_desc_o = push_desc_q;
 
   // ---------------------------------------------------------------------------
   // HOST REGISTERS
   // ---------------------------------------------------------------------------
+  // A write lands at the end of its setup cycle. Each register loads from its
+  // own word match and pwdata_i, never through the read mux or the error
+  // decode, to keep the paths from the APB inputs short.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queue_en_q    <= 1'b0;
@@ -430,36 +399,46 @@ module hk_ctl_regs
       wlog_q        <= WLOG_RESET;
       coef_sel_q    <= '0;
     end else begin
-      if (wr_q) begin
-        case (wr_word_q)
-          REG_CTRL:         queue_en_q <= wr_data_q[0];
-          REG_IRQ_ENABLE:   irq_enable_q <= wr_data_q[IRQ_BITS-1:0];
+      if (reg_write) begin
+        case (word)
+          REG_CTRL:         queue_en_q <= pwdata_i[0];
+          REG_IRQ_ENABLE:   irq_enable_q <= pwdata_i[IRQ_BITS-1:0];
           REG_REQ_ADDR: begin
-            req_addr_q <= wr_data_q;
+            req_addr_q <= pwdata_i;
             staged_q   <= 1'b1;
           end
-          REG_RING_BASE:    ring_base_q <= wr_data_q[HK_ADDR_W-1:RING_BASE_LSB];
-          REG_RING_LOG:     ring_log_q <= wr_data_q[3:0];
-          REG_RING_RD:      ring_rd_q <= wr_data_q[15:0];
+          REG_RING_BASE: begin
+            if (!busy) begin
+              ring_base_q <= pwdata_i[HK_ADDR_W-1:RING_BASE_LSB];
+            end
+          end
+          REG_RING_LOG: begin
+            if (!busy) begin
+              ring_log_q <= pwdata_i[3:0];
+            end
+          end
+          REG_RING_RD:      ring_rd_q <= pwdata_i[15:0];
           REG_TAB_ADDR: begin
-            tab_index_q <= wr_data_q[HK_TAB_ADDR_W-1:0];
-            tab_sel_q   <= tab_sel_e'(wr_data_q[TAB_SEL_BIT]);
+            tab_index_q <= pwdata_i[HK_TAB_ADDR_W-1:0];
+            tab_sel_q   <= tab_sel_e'(pwdata_i[TAB_SEL_BIT]);
           end
           REG_IQC_CTRL: begin
-            correct_en_q  <= wr_data_q[0];
-            estimate_en_q <= wr_data_q[1];
-            wlog_q        <= wr_data_q[12:8];
+            if (wlog_ok) begin
+              correct_en_q  <= pwdata_i[0];
+              estimate_en_q <= pwdata_i[1];
+              wlog_q        <= pwdata_i[12:8];
+            end
           end
-          REG_IQC_COEF_SEL: coef_sel_q <= wr_data_q[HK_CHAN_W-1:0];
+          REG_IQC_COEF_SEL: coef_sel_q <= pwdata_i[HK_CHAN_W-1:0];
           default:          ;
         endcase
       end
-      if (push_q) begin
+      if (push_accepted) begin
         staged_q <= 1'b0;
         tag_q    <= tag_q + 1'b1;
       end
-      if (refused_q) begin
-        push_err_q <= causes_q;
+      if (push_refused) begin
+        push_err_q <= push_causes;
       end
       if (take && is_tab && !tab_err) begin
         tab_index_q <= tab_index_q + 1'b1;
@@ -487,7 +466,7 @@ module hk_ctl_regs
   logic [IRQ_BITS-1:0] irq_clear;
 
   assign irq_event[IRQ_DONE] = done_i;
-  assign irq_event[IRQ_PUSH_ERR] = refused_q;
+  assign irq_event[IRQ_PUSH_ERR] = push_refused;
   assign irq_event[IRQ_WRITE_ERR] = write_error_i;
   assign irq_event[IRQ_REQ_FLAGGED] = flagged_i;
   assign irq_event[IRQ_IQC_SEQ] = iqc_evt_i.seq_error;
@@ -497,8 +476,8 @@ module hk_ctl_regs
   assign irq_event[IRQ_IQC_SWAP] = iqc_evt_i.swapped;
   assign irq_event[IRQ_IQC_DISCARD] = iqc_evt_i.discard;
 
-  // an event in the cycle of the clearing write wins
-  assign irq_clear = (wr_q && (wr_word_q == REG_IRQ_STATUS)) ? wr_data_q[IRQ_BITS-1:0] : '0;
+  // an event in the setup cycle of the clearing write wins
+  assign irq_clear = (reg_write && (word == REG_IRQ_STATUS)) ? pwdata_i[IRQ_BITS-1:0] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -554,6 +533,12 @@ module hk_ctl_regs
   `HK_ASSERT(FlightNoUnderflow, done_i |-> in_flight_q != '0 || pop_i)
   `HK_ASSERT(FlightNoOverflow, pop_i |-> in_flight_q != '1)
   `HK_ASSERT(IrqFollowsStatus, irq_o == $past(|(irq_status_q & irq_enable_q)))
+  `HK_ASSERT(PushAnsweredOkay, push_o |=> pready_o && !pslverr_o)
+  `HK_ASSERT(RefusedWriteClearsNothing, take && pwrite_i && reg_error |-> irq_clear == '0)
+  `HK_ASSERT(RefusedWriteNoEffect, take && pwrite_i && !is_tab && reg_error |=> $stable
+                                   ({queue_en_q, irq_enable_q, req_addr_q, staged_q, tag_q,
+                                     ring_base_q, ring_log_q, ring_rd_q, tab_index_q, tab_sel_q,
+                                     correct_en_q, estimate_en_q, wlog_q, coef_sel_q}))
 
   // COVER POINTS
   `HK_COVER(CtlQueueFullPush, push_write && push_causes[CAUSE_FULL])

@@ -28,11 +28,6 @@ module fv_ctl_check
     input logic      [              HK_TAG_W-1:0] regs_tag_i,
     input logic                                   regs_staged_i,
     input logic      [             HK_ADDR_W-1:0] regs_req_addr_i,
-    input logic                                   regs_push_i,
-    input req_desc_t                              regs_push_desc_i,
-    input logic                                   regs_wr_i,
-    input logic      [         HK_APB_ADDR_W-1:2] regs_wr_word_i,
-    input logic      [                      31:0] regs_wr_data_i,
     input logic                                   regs_xfer_i,
     input logic      [                       1:0] regs_tab_wait_i,
     input logic                                   regs_slverr_i
@@ -196,11 +191,24 @@ module fv_ctl_check
   // ---------------------------------------------------------------------------
   // INDUCTIVE STRENGTHENING
   // ---------------------------------------------------------------------------
-  // The model state matches the push register, the staged address, the tag
-  // counter and the queue entries, which closes the proof by induction.
-  req_desc_t [HK_QUEUE_DEPTH-1:0] entry;
-  logic      [HK_QUEUE_DEPTH-1:0] entry_ok;
-  logic                           table_transfer;
+  // The model state matches the tag counter, the staged address and the
+  // queue entries, which closes the proof by induction. A register write has
+  // taken effect by its access phase, one cycle or more before the model
+  // counts it at completion, so a push or address write in its access phase
+  // is added to the model state here.
+  req_desc_t   [HK_QUEUE_DEPTH-1:0] entry;
+  logic        [HK_QUEUE_DEPTH-1:0] entry_ok;
+  logic                             table_transfer;
+  logic                             write_access;
+  logic                             pending_push;
+  logic                             pending_addr;
+  logic signed [         OCC_W-1:0] queued;
+
+  assign table_transfer = regs_xfer_i && paddr_i[HK_APB_ADDR_W-1:2] == WORD_TAB_DATA;
+  assign write_access = regs_xfer_i && !table_transfer && psel_i && pwrite_i && !regs_slverr_i;
+  assign pending_push = write_access && paddr_i[HK_APB_ADDR_W-1:2] == WORD_REQ_PUSH;
+  assign pending_addr = write_access && paddr_i[HK_APB_ADDR_W-1:2] == WORD_REQ_ADDR;
+  assign queued = occupancy_q + OCC_W'(pending_push);
 
   for (genvar slot = 0; slot < HK_QUEUE_DEPTH; slot++) begin : g_entry
     assign entry[slot] = req_desc_t'(queue_entry_i[slot]);
@@ -209,43 +217,37 @@ module fv_ctl_check
   always_comb begin
     for (int unsigned offset = 0; offset < HK_QUEUE_DEPTH; offset++) begin
       entry_ok[offset] = 1'b1;
-      if (OCC_W'(offset) < occupancy_q) begin
+      if (OCC_W'(offset) < queued) begin
         entry_ok[offset] =
             entry[PTR_W'(queue_rd_ptr_i+PTR_W'(offset))].tag == pops_q + HK_TAG_W'(offset);
         if (recorded_q && pops_q + HK_TAG_W'(offset) == watch_q) begin
           entry_ok[offset] &= entry[PTR_W'(queue_rd_ptr_i+PTR_W'(offset))] == recorded_desc_q;
         end
+        if (pending_push && OCC_W'(offset) == occupancy_q) begin
+          entry_ok[offset] &= entry[PTR_W'(queue_rd_ptr_i+PTR_W'(offset))] == push_desc;
+        end
       end
     end
   end
 
-  assign table_transfer = regs_xfer_i && paddr_i[HK_APB_ADDR_W-1:2] == WORD_TAB_DATA;
-
   `HK_PROVE(
       QueueCount,
-      occupancy_q >= 0 && occupancy_q <= OCC_W'(HK_QUEUE_DEPTH) && queue_count_i == HK_QUEUE_W'(occupancy_q))
-  `HK_PROVE(QueuePointers, queue_wr_ptr_i == PTR_W'(queue_rd_ptr_i + PTR_W'(occupancy_q)))
+      occupancy_q >= 0 && queued <= OCC_W'(HK_QUEUE_DEPTH) && queue_count_i == HK_QUEUE_W'(queued))
+  `HK_PROVE(QueuePointers, queue_wr_ptr_i == PTR_W'(queue_rd_ptr_i + PTR_W'(queued)))
   `HK_PROVE(QueueEntries, entry_ok == '1)
   `HK_PROVE(
       QueueHeadWord,
       (queue_bypass_i ? queue_bypass_desc_i : req_desc_t'(queue_rdata_i)) == entry[queue_rd_ptr_i])
   `HK_PROVE(RecordedInQueue, !recorded_q || HK_TAG_W'(watch_q - pops_q) < HK_TAG_W'(occupancy_q))
-  `HK_PROVE(RegisterTag, regs_tag_i == pushes_q)
-  `HK_PROVE(RegisterStaged,
-            regs_staged_i == staged_q && (!staged_q || regs_req_addr_i == staged_addr_q))
-  `HK_PROVE(RegisterPush, regs_push_i == push_accepted)
-  `HK_PROVE(RegisterPushDesc, !push_accepted || regs_push_desc_i == push_desc)
+  `HK_PROVE(RegisterTag, regs_tag_i == pushes_q + HK_TAG_W'(pending_push))
   `HK_PROVE(
-      RegisterWrite,
-      !regs_wr_i || (write_done && regs_wr_word_i == paddr_i[HK_APB_ADDR_W-1:2] && regs_wr_data_i == pwdata_i))
+      RegisterStaged,
+      pending_push ? !regs_staged_i : pending_addr ? (regs_staged_i && regs_req_addr_i == pwdata_i) : (regs_staged_i == staged_q && (!staged_q || regs_req_addr_i == staged_addr_q)))
+  `HK_PROVE(PushFindsAddress, !pending_push || staged_q)
   `HK_PROVE(TransferState, regs_xfer_i == ((setup_q || waiting_q) && !first_cycle_q))
-  `HK_PROVE(TransferIdle,
-            regs_xfer_i || (!pready_i && regs_tab_wait_i == '0 && !regs_wr_i && !regs_push_i))
-  `HK_PROVE(
-      TransferRegister,
-      !regs_xfer_i || table_transfer || (pready_i && regs_tab_wait_i == '0 && regs_wr_i == (pwrite_i && !regs_slverr_i) && regs_push_i == (in_push && !regs_slverr_i)))
-  `HK_PROVE(
-      TransferTable,
-      !table_transfer || (pready_i == (regs_tab_wait_i == '0) && regs_tab_wait_i != 2'd3 && !regs_wr_i && !regs_push_i))
+  `HK_PROVE(TransferIdle, regs_xfer_i || (!pready_i && regs_tab_wait_i == '0))
+  `HK_PROVE(TransferRegister, !regs_xfer_i || table_transfer || (pready_i && regs_tab_wait_i == '0))
+  `HK_PROVE(TransferTable,
+            !table_transfer || (pready_i == (regs_tab_wait_i == '0) && regs_tab_wait_i != 2'd3))
 
 endmodule

@@ -357,38 +357,36 @@ module fv_top
     end
   end
 
-  // Register block, as the request queue proof states it
+  // Register block, as the request queue proof states it. An accepted push
+  // is queued by its access phase and counted at its completion.
   localparam logic [HK_APB_ADDR_W-1:2] WORD_TAB_DATA = 10'(12'h038 >> 2);
   localparam logic [HK_APB_ADDR_W-1:2] WORD_REQ_PUSH = 10'(12'h018 >> 2);
 
   logic transfer;
   logic table_transfer;
   logic in_push;
+  logic pending_push;
 
   assign transfer = u_dut.u_ctl.u_regs.xfer_q;
   assign table_transfer = transfer && paddr_i[HK_APB_ADDR_W-1:2] == WORD_TAB_DATA;
   assign in_push = psel_i && pwrite_i && paddr_i[HK_APB_ADDR_W-1:2] == WORD_REQ_PUSH;
+  assign pending_push = transfer && in_push && !u_dut.u_ctl.u_regs.slverr_q;
 
   TransferState :
   assert property (@(posedge clk_i) !live || transfer == ((setup_q || waiting_q) && !first_live));
   TransferIdle :
   assert property (@(posedge clk_i)
-      !live || transfer ||
-      (!pready && u_dut.u_ctl.u_regs.tab_wait_q == '0 && !u_dut.u_ctl.u_regs.push_q));
+      !live || transfer || (!pready && u_dut.u_ctl.u_regs.tab_wait_q == '0));
   TransferRegister :
   assert property (@(posedge clk_i)
-      !live || !transfer || table_transfer ||
-      (pready && u_dut.u_ctl.u_regs.tab_wait_q == '0 &&
-       u_dut.u_ctl.u_regs.push_q == (in_push && !u_dut.u_ctl.u_regs.slverr_q)));
+      !live || !transfer || table_transfer || (pready && u_dut.u_ctl.u_regs.tab_wait_q == '0));
   TransferTable :
   assert property (@(posedge clk_i)
       !live || !table_transfer ||
-      (pready == (u_dut.u_ctl.u_regs.tab_wait_q == '0) &&
-       u_dut.u_ctl.u_regs.tab_wait_q != 2'd3 && !u_dut.u_ctl.u_regs.push_q));
+      (pready == (u_dut.u_ctl.u_regs.tab_wait_q == '0) && u_dut.u_ctl.u_regs.tab_wait_q != 2'd3));
   RegisterTag :
   assert property (@(posedge clk_i)
-      !live || (u_dut.u_ctl.u_regs.tag_q == u_check.pushes_q &&
-                (!u_dut.u_ctl.u_regs.push_q || u_dut.u_ctl.u_regs.push_desc_q.tag == u_check.pushes_q)));
+      !live || u_dut.u_ctl.u_regs.tag_q == u_check.pushes_q + HK_TAG_W'(pending_push));
 
   // Request queue
   req_desc_t [HK_QUEUE_DEPTH-1:0] entry;
@@ -398,7 +396,7 @@ module fv_top
   req_desc_t                      queue_head;
 
   assign read_ptr = u_dut.u_ctl.u_queue.rd_ptr_q;
-  assign queued = u_check.pushes_q - pops_q;
+  assign queued = u_check.pushes_q + HK_TAG_W'(pending_push) - pops_q;
   assign queue_head = u_dut.u_ctl.u_queue.bypass_q ? u_dut.u_ctl.u_queue.bypass_desc_q :
       req_desc_t'(u_dut.u_ctl.u_queue.u_ram.g_flops.rdata_q);
 

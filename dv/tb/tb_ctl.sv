@@ -480,47 +480,6 @@ module tb_ctl;
         credits--;
       end
 
-      // effects of the transfer decided at the previous edge
-      if (apply_refused) begin
-        m_push_err = apply_causes;
-        events[1]  = 1'b1;
-        refused_pushes++;
-      end
-      if (apply_write) begin
-        case (apply_addr)
-          RegCtrl:       m_queue_en = apply_data[0];
-          RegIrqStatus:  clear = apply_data[IrqBits-1:0];
-          RegIrqEnable:  m_irq_enable = apply_data[IrqBits-1:0];
-          RegReqAddr: begin
-            m_req_addr = apply_data;
-            m_staged   = 1'b1;
-          end
-          RegReqPush: begin
-            pushed.push_back('{row_addr: m_req_addr, lambda: apply_data[31:16],
-                             cell_idx: apply_data[15:0], tag: m_tag});
-            m_tag = m_tag + 1;
-            m_staged = 1'b0;
-            queued_next++;
-          end
-          RegRingBase:   m_ring_base = {apply_data[31:5], 5'h0};
-          RegRingLog:    m_ring_log = apply_data[3:0];
-          RegRingRd:     m_ring_rd = apply_data[15:0];
-          RegTabAddr: begin
-            m_tab_index = apply_data[11:0];
-            m_tab_sel   = apply_data[16];
-          end
-          RegIqcCtrl: begin
-            m_correct_en  = apply_data[0];
-            m_estimate_en = apply_data[1];
-            m_wlog        = apply_data[12:8];
-          end
-          RegIqcCoefSel: m_coef_sel = apply_data[3:0];
-          default:       ;
-        endcase
-      end
-      apply_write   = 1'b0;
-      apply_refused = 1'b0;
-
       // table access, driven in the cycle after its transfer is decided
       check(tab_o.valid == tab_expect, $sformatf(
             "tab_o.valid %0b, expected %0b", tab_o.valid, tab_expect));
@@ -561,7 +520,6 @@ module tb_ctl;
           };
           if (!error) m_tab_index = m_tab_index + 1;
         end
-        // the effects land one cycle after the decision
         apply_write = pwrite_i && !error && (addr != RegTabData);
         apply_refused = pwrite_i && addr == RegReqPush && strobes_ok && push_causes() != '0;
         apply_causes = push_causes();
@@ -702,6 +660,47 @@ module tb_ctl;
       m_seq_errors = m_seq_errors + 32'(iqc_evt_i.seq_error);
       m_windows    = m_windows + 32'(iqc_evt_i.solved);
       m_swaps      = m_swaps + 32'(iqc_evt_i.swapped);
+
+      // a transfer decided in this cycle takes effect in the next one
+      if (apply_refused) begin
+        m_push_err = apply_causes;
+        events[1]  = 1'b1;
+        refused_pushes++;
+      end
+      if (apply_write) begin
+        case (apply_addr)
+          RegCtrl:       m_queue_en = apply_data[0];
+          RegIrqStatus:  clear = apply_data[IrqBits-1:0];
+          RegIrqEnable:  m_irq_enable = apply_data[IrqBits-1:0];
+          RegReqAddr: begin
+            m_req_addr = apply_data;
+            m_staged   = 1'b1;
+          end
+          RegReqPush: begin
+            pushed.push_back('{row_addr: m_req_addr, lambda: apply_data[31:16],
+                             cell_idx: apply_data[15:0], tag: m_tag});
+            m_tag = m_tag + 1;
+            m_staged = 1'b0;
+            queued_next++;
+          end
+          RegRingBase:   m_ring_base = {apply_data[31:5], 5'h0};
+          RegRingLog:    m_ring_log = apply_data[3:0];
+          RegRingRd:     m_ring_rd = apply_data[15:0];
+          RegTabAddr: begin
+            m_tab_index = apply_data[11:0];
+            m_tab_sel   = apply_data[16];
+          end
+          RegIqcCtrl: begin
+            m_correct_en  = apply_data[0];
+            m_estimate_en = apply_data[1];
+            m_wlog        = apply_data[12:8];
+          end
+          RegIqcCoefSel: m_coef_sel = apply_data[3:0];
+          default:       ;
+        endcase
+      end
+      apply_write   = 1'b0;
+      apply_refused = 1'b0;
 
       if ((events & clear) != '0) event_wins++;
       m_irq_status = (m_irq_status & ~clear) | events;
@@ -883,13 +882,18 @@ module tb_ctl;
     penable_i = 1'b0;
   endtask
 
-  // One write whose setup cycle, where it is decided, carries a pop, and
-  // whose access cycle, where it takes effect, carries corrector events. A
-  // held write response released with the setup drive meets the access cycle.
+  // One write whose setup cycle, where it is decided and where it meets the
+  // status update, carries a pop and corrector events. A held write response
+  // is released one cycle ahead, so that it arrives in the setup cycle.
   task automatic write_meeting(input logic [11:0] addr, input logic [31:0] data, input logic pop,
                                input iqc_evt_t events, input logic release_response,
                                output logic error);
     #1;
+    if (release_response) begin
+      b_hold = 1'b0;
+      @(posedge clk_i);
+      #1;
+    end
     psel_i    = 1'b1;
     penable_i = 1'b0;
     pwrite_i  = 1'b1;
@@ -897,20 +901,19 @@ module tb_ctl;
     pwdata_i  = data;
     pstrb_i   = 4'hf;
     pop_main  = pop;
-    if (release_response) b_hold = 1'b0;
+    evt_main  = events;
     @(posedge clk_i);
+    if (release_response) begin
+      check(m_axi_bvalid_i && m_axi_bready_o, "write response not in the setup cycle");
+    end
     #1;
     penable_i = 1'b1;
     pop_main  = 1'b0;
-    evt_main  = events;
+    evt_main  = '0;
     @(posedge clk_i);
     check(pready_o, $sformatf("write %h not answered in its first access cycle", addr));
     error = pslverr_o;
-    if (release_response) begin
-      check(m_axi_bvalid_i && m_axi_bready_o, "write response not in the clearing cycle");
-    end
     apb_release();
-    evt_main = '0;
   endtask
 
   task automatic apb_release();
@@ -1471,11 +1474,6 @@ bind hk_ctl fv_ctl_check u_fv_ctl_check (
     .regs_tag_i         (u_regs.tag_q),
     .regs_staged_i      (u_regs.staged_q),
     .regs_req_addr_i    (u_regs.req_addr_q),
-    .regs_push_i        (u_regs.push_q),
-    .regs_push_desc_i   (u_regs.push_desc_q),
-    .regs_wr_i          (u_regs.wr_q),
-    .regs_wr_word_i     (u_regs.wr_word_q),
-    .regs_wr_data_i     (u_regs.wr_data_q),
     .regs_xfer_i        (u_regs.xfer_q),
     .regs_tab_wait_i    (u_regs.tab_wait_q),
     .regs_slverr_i      (u_regs.slverr_q)

@@ -52,11 +52,6 @@ bind hk_ctl fv_ctl_check u_fv_ctl_check (
     .regs_tag_i         (u_regs.tag_q),
     .regs_staged_i      (u_regs.staged_q),
     .regs_req_addr_i    (u_regs.req_addr_q),
-    .regs_push_i        (u_regs.push_q),
-    .regs_push_desc_i   (u_regs.push_desc_q),
-    .regs_wr_i          (u_regs.wr_q),
-    .regs_wr_word_i     (u_regs.wr_word_q),
-    .regs_wr_data_i     (u_regs.wr_data_q),
     .regs_xfer_i        (u_regs.xfer_q),
     .regs_tab_wait_i    (u_regs.tab_wait_q),
     .regs_slverr_i      (u_regs.slverr_q)
