@@ -1230,7 +1230,7 @@ changes.
      - induction fails; a bounded run gives a trace at step 13
    * - ``ctl_queue``
      - the queue's write-through bypass is removed
-     - induction fails; a bounded run gives a trace at step 8
+     - induction fails; a bounded run gives a trace at step 7
    * - ``cov_timing``
      - the drain is one cycle short
      - fails at step 90
