@@ -311,7 +311,7 @@ Interrupts
 ~~~~~~~~~~
 
 A status bit is set by its event and cleared by writing one to it. An event
-in the same cycle as the clearing write wins. ``irq_o`` is the OR of the
+in the setup cycle of the clearing write wins. ``irq_o`` is the OR of the
 status bits under their enables, registered.
 
 .. list-table::
