@@ -43,3 +43,7 @@ export VERILOG_DEFINES += $(HK_DEFINES)
 # the routed design at zero or more hold slack at the fast corner, where the
 # first layout of hk_iqc missed by 3.4 ps with no margin.
 export HOLD_SLACK_MARGIN = 20
+
+# Before the clock tree is built, each port's delays are counted from the
+# clock pin of the register the port faces (see the script).
+export PRE_CTS_TCL = $(HK_ROOT)/syn/pnr_port_clocks.tcl
