@@ -116,6 +116,7 @@ module hk_iqc
   logic        [HK_CHANNELS-1:0] collect_seen_d;
   logic        [HK_CHANNELS-1:0] collect_accept;
   logic                          collect_rejected;
+  logic                          collect_rejected_q;
 
   // A channel the solver did not report is treated as not accepted.
   always_comb begin
@@ -134,11 +135,15 @@ module hk_iqc
     end
   end
 
+  // The rejected flag is kept in a register so the solve event leaves for the
+  // register block without the channel decode of the solver reply.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      collect_seen_q <= '0;
+      collect_seen_q     <= '0;
+      collect_rejected_q <= 1'b0;
     end else begin
-      collect_seen_q <= solve_done_i ? '0 : collect_seen_d;
+      collect_seen_q     <= solve_done_i ? '0 : collect_seen_d;
+      collect_rejected_q <= solve_done_i ? 1'b0 : collect_rejected;
     end
   end
 
@@ -342,22 +347,29 @@ module hk_iqc
   // ---------------------------------------------------------------------------
   // EVENTS AND REGISTER VIEW
   // ---------------------------------------------------------------------------
-  iqc_evt_t evt_q;
+  // Solve, overrun and swap events leave unregistered, in the cycle in which
+  // they change the pending and active sets. A registered copy would show the
+  // host a solve one cycle later than the swap rule takes it.
+  logic seq_error_q;
+  logic discard_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      evt_q <= '0;
+      seq_error_q <= 1'b0;
+      discard_q   <= 1'b0;
     end else begin
-      evt_q.seq_error <= seq_error;
-      evt_q.solved    <= solve_done_i;
-      evt_q.rejected  <= solve_done_i && collect_rejected;
-      evt_q.overrun   <= solve_done_i && pending_q && !swap;
-      evt_q.swapped   <= swap;
-      evt_q.discard   <= out_discard;
+      seq_error_q <= seq_error;
+      discard_q   <= out_discard;
     end
   end
 
-  assign evt_o     = evt_q;
+  assign evt_o.seq_error = seq_error_q;
+  assign evt_o.solved = solve_done_i;
+  assign evt_o.rejected = solve_done_i && collect_rejected_q;
+  assign evt_o.overrun = solve_done_i && pending_q && !swap;
+  assign evt_o.swapped = swap;
+  assign evt_o.discard = discard_q;
+
   assign reject_o  = reject_q;
   assign pending_o = pending_q;
   assign coef_o    = active_q[coef_sel_i];
@@ -383,10 +395,22 @@ module hk_iqc
   `HK_ASSERT(ChirpChannelZero, chirp_start |-> ingest_channel_q == '0)
   `HK_ASSERT(SwapOnlyAtChirp, !swap_allowed |=> $stable(active_q))
   `HK_PROVE(ActiveSetOnlyAtChirp, active_d == active_q || swap_allowed)
-  `HK_ASSERT(SwapTakesPending, swap |=> evt_o.swapped && (!pending_q || $past(solve_done_i)))
+  `HK_ASSERT(SwapTakesPending, swap |=> pending_q == $past(solve_done_i))
+
+  // register view follows the events
+  `HK_ASSERT(PendingOnlyByEvent, !evt_o.solved && !evt_o.swapped |=> $stable(pending_q))
+  `HK_ASSERT(ActiveOnlyBySwap, !evt_o.swapped |=> $stable(active_q))
+  `HK_ASSERT(RejectOnlyBySolve, !evt_o.solved |=> $stable(reject_q))
+  `HK_ASSERT(SolvedShowsPending, evt_o.solved |=> pending_q)
+  `HK_ASSERT(SwapShowsEmpty, evt_o.swapped && !evt_o.solved |=> !pending_q)
+
+  // solve meeting a pending set, with and without a swap
+  `HK_ASSERT(OverrunRule, evt_o.overrun == (evt_o.solved && pending_q && !evt_o.swapped))
+  `HK_ASSERT(RejectedFlag, solve_done_i |-> evt_o.rejected == collect_rejected)
 
   // solver returns every channel before it is done
   `HK_ASSERT(SolveAllChannels, solve_done_i |-> collect_seen_d == '1)
+  `HK_ASSERT(SolveDoneAlone, solve_done_i |-> !solve_valid_i)
   `HK_ASSERT(SolveValidBusy, solve_valid_i |-> solve_busy_i)
 
   // COVER POINTS

@@ -294,8 +294,8 @@ module tb_iqc;
       end
     end
     checks++;
-    if (evt_o !== expect_evt) begin
-      fail($sformatf("events %b, expected %b", evt_o, expect_evt));
+    if (evt_o.seq_error !== expect_evt.seq_error || evt_o.discard !== expect_evt.discard) begin
+      fail($sformatf("registered events %b, expected %b", evt_o, expect_evt));
     end
     checks++;
     if (pending_o !== model_pending) begin
@@ -523,7 +523,15 @@ module tb_iqc;
       model_pending = 1'b1;
     end
 
-    expect_evt = evt_next;
+    // a solve and a swap show in their own cycle, the other events one later
+    checks++;
+    if (evt_o.solved !== evt_next.solved || evt_o.rejected !== evt_next.rejected ||
+        evt_o.overrun !== evt_next.overrun || evt_o.swapped !== evt_next.swapped) begin
+      fail($sformatf("events %b, expected %b in the cycle of the solve or swap", evt_o, evt_next));
+    end
+    expect_evt = '0;
+    expect_evt.seq_error = evt_next.seq_error;
+    expect_evt.discard = evt_next.discard;
     model_out = out_next;
     model_product = model_offset;
     model_offset = offset_next;
