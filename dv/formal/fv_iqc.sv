@@ -76,26 +76,28 @@ module fv_iqc
   );
 
   fv_iqc_check u_check (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .adc_valid_i     (adc_valid_i),
-      .adc_channel_i   (adc_channel_i),
-      .adc_chirp_i     (adc_chirp_i),
-      .pending_i       (pending),
-      .coef_sel_i      (watch_q),
-      .coef_i          (coef),
-      .solve_valid_i   (solve_valid_i),
-      .solve_i         (solve_i),
-      .solve_done_i    (solve_done_i),
-      .ingest_valid_i  (u_dut.ingest_valid_q),
-      .ingest_chirp_i  (u_dut.ingest_chirp_q),
-      .ingest_channel_i(u_dut.ingest_channel_q),
-      .active_i        (u_dut.active_q),
-      .pend_mask_i     (u_dut.pend_mask_q),
-      .pend_coef_i     (u_dut.pend_coef_q),
-      .collect_seen_i  (u_dut.collect_seen_q),
-      .collect_reason_i(u_dut.collect_reason_q),
-      .collect_coef_i  (u_dut.collect_coef_q)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .adc_valid_i       (adc_valid_i),
+      .adc_channel_i     (adc_channel_i),
+      .adc_chirp_i       (adc_chirp_i),
+      .pending_i         (pending),
+      .evt_i             (evt),
+      .coef_sel_i        (watch_q),
+      .coef_i            (coef),
+      .solve_valid_i     (solve_valid_i),
+      .solve_i           (solve_i),
+      .solve_done_i      (solve_done_i),
+      .ingest_valid_i    (u_dut.ingest_valid_q),
+      .ingest_chirp_i    (u_dut.ingest_chirp_q),
+      .ingest_channel_i  (u_dut.ingest_channel_q),
+      .active_i          (u_dut.active_q),
+      .pend_mask_i       (u_dut.pend_mask_q),
+      .pend_coef_i       (u_dut.pend_coef_q),
+      .collect_seen_i    (u_dut.collect_seen_q),
+      .collect_reason_i  (u_dut.collect_reason_q),
+      .collect_coef_i    (u_dut.collect_coef_q),
+      .collect_rejected_i(u_dut.collect_rejected_q)
   );
 
 endmodule

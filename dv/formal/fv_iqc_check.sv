@@ -8,6 +8,7 @@ module fv_iqc_check
     input logic          [  HK_CHAN_W-1:0] adc_channel_i,
     input logic                            adc_chirp_i,
     input logic                            pending_i,
+    input iqc_evt_t                        evt_i,
     input logic          [  HK_CHAN_W-1:0] coef_sel_i,
     input iqc_coef_t                       coef_i,
     input logic                            solve_valid_i,
@@ -22,7 +23,8 @@ module fv_iqc_check
     input iqc_coef_t     [HK_CHANNELS-1:0] pend_coef_i,
     input logic          [HK_CHANNELS-1:0] collect_seen_i,
     input iqc_reject_e   [HK_CHANNELS-1:0] collect_reason_i,
-    input iqc_coef_t     [HK_CHANNELS-1:0] collect_coef_i
+    input iqc_coef_t     [HK_CHANNELS-1:0] collect_coef_i,
+    input logic                            collect_rejected_i
 );
 
   `include "hk_assert.svh"
@@ -57,6 +59,13 @@ module fv_iqc_check
   `HK_PROVE(PendingFlag, pending_i == pending_q)
   `HK_PROVE(ChirpRegister,
             chirp_in_register_q == (ingest_valid_i && ingest_chirp_i && ingest_channel_i == '0))
+
+  // The events mark the cycles in which the model's sets change, so the
+  // counters and status bits order a solve and a swap as the pending flag and
+  // the coefficients do.
+  `HK_PROVE(SolvedEvent, evt_i.solved == solve_done_i)
+  `HK_PROVE(SwapEvent, evt_i.swapped == swap)
+  `HK_PROVE(OverrunEvent, evt_i.overrun == (solve_done_i && pending_q && !swap))
 
   for (genvar index = 0; index < WATCHES; index++) begin : g_watch
     // -------------------------------------------------------------------------
@@ -108,6 +117,7 @@ module fv_iqc_check
     // PROPERTIES
     // -------------------------------------------------------------------------
     `HK_PROVE(CoefFollowsSwapRule, coef_sel_i != channel || coef_i == active_q)
+    `HK_PROVE(RejectedEvent, !(solve_done_i && seen_q && !accepted_q) || evt_i.rejected)
 
     // -------------------------------------------------------------------------
     // INDUCTIVE STRENGTHENING
@@ -120,6 +130,7 @@ module fv_iqc_check
     `HK_PROVE(CollectedSeen, collect_seen_i[channel] == seen_q)
     `HK_PROVE(CollectedReason, !seen_q || (collect_reason_i[channel] == REJ_NONE) == accepted_q)
     `HK_PROVE(CollectedValue, !seen_q || collect_coef_i[channel] == coef_q)
+    `HK_PROVE(CollectedRejected, !(seen_q && !accepted_q) || collect_rejected_i)
   end
 
 endmodule
