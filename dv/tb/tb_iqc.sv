@@ -294,8 +294,8 @@ module tb_iqc;
       end
     end
     checks++;
-    if (evt_o !== expect_evt) begin
-      fail($sformatf("events %b, expected %b", evt_o, expect_evt));
+    if (evt_o.seq_error !== expect_evt.seq_error || evt_o.discard !== expect_evt.discard) begin
+      fail($sformatf("registered events %b, expected %b", evt_o, expect_evt));
     end
     checks++;
     if (pending_o !== model_pending) begin
@@ -523,7 +523,15 @@ module tb_iqc;
       model_pending = 1'b1;
     end
 
-    expect_evt = evt_next;
+    // a solve and a swap show in their own cycle, the other events one later
+    checks++;
+    if (evt_o.solved !== evt_next.solved || evt_o.rejected !== evt_next.rejected ||
+        evt_o.overrun !== evt_next.overrun || evt_o.swapped !== evt_next.swapped) begin
+      fail($sformatf("events %b, expected %b in the cycle of the solve or swap", evt_o, evt_next));
+    end
+    expect_evt = '0;
+    expect_evt.seq_error = evt_next.seq_error;
+    expect_evt.discard = evt_next.discard;
     model_out = out_next;
     model_product = model_offset;
     model_offset = offset_next;
@@ -778,24 +786,26 @@ endmodule
 
 // Proof properties of the corrector, checked in simulation too
 bind hk_iqc fv_iqc_check u_fv_iqc_check (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .adc_valid_i     (adc_valid_i),
-    .adc_channel_i   (adc_channel_i),
-    .adc_chirp_i     (adc_chirp_i),
-    .pending_i       (pending_o),
-    .coef_sel_i      (coef_sel_i),
-    .coef_i          (coef_o),
-    .solve_valid_i   (solve_valid_i),
-    .solve_i         (solve_i),
-    .solve_done_i    (solve_done_i),
-    .ingest_valid_i  (ingest_valid_q),
-    .ingest_chirp_i  (ingest_chirp_q),
-    .ingest_channel_i(ingest_channel_q),
-    .active_i        (active_q),
-    .pend_mask_i     (pend_mask_q),
-    .pend_coef_i     (pend_coef_q),
-    .collect_seen_i  (collect_seen_q),
-    .collect_reason_i(collect_reason_q),
-    .collect_coef_i  (collect_coef_q)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .adc_valid_i       (adc_valid_i),
+    .adc_channel_i     (adc_channel_i),
+    .adc_chirp_i       (adc_chirp_i),
+    .pending_i         (pending_o),
+    .evt_i             (evt_o),
+    .coef_sel_i        (coef_sel_i),
+    .coef_i            (coef_o),
+    .solve_valid_i     (solve_valid_i),
+    .solve_i           (solve_i),
+    .solve_done_i      (solve_done_i),
+    .ingest_valid_i    (ingest_valid_q),
+    .ingest_chirp_i    (ingest_chirp_q),
+    .ingest_channel_i  (ingest_channel_q),
+    .active_i          (active_q),
+    .pend_mask_i       (pend_mask_q),
+    .pend_coef_i       (pend_coef_q),
+    .collect_seen_i    (collect_seen_q),
+    .collect_reason_i  (collect_reason_q),
+    .collect_coef_i    (collect_coef_q),
+    .collect_rejected_i(collect_rejected_q)
 );
