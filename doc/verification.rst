@@ -805,8 +805,11 @@ must follow when the registers are renamed.
        coefficients on ``coef_o`` change only at the end of a cycle in which a
        chirp-marked channel 0 sample is in the input register, and then
        become the pending set if the solver accepted that channel.
-       ``pending_o`` follows the model. The solver side is free. The unit's
-       ``ActiveSetOnlyAtChirp`` is included.
+       ``pending_o`` follows the model. The solved, rejected, overrun and
+       swapped event bits leave in the cycle that changes the sets
+       (``SolvedEvent``, ``RejectedEvent``, ``OverrunEvent``, ``SwapEvent``).
+       The solver side is free. The unit's ``ActiveSetOnlyAtChirp`` is
+       included.
      - smtbmc yices
      - unbounded, k-induction depth 3
      - 67 s
@@ -1225,6 +1228,9 @@ changes.
    * - ``iqc_swap``
      - the swap no longer needs the chirp marker
      - induction fails; a bounded run gives a trace at step 3
+   * - ``iqc_swap``
+     - the event bits leave one cycle after the sets change
+     - ``SolvedEvent`` fails at step 2
    * - ``cov_order``
      - snapshot 1 starts from +0 instead of snapshot 0
      - induction fails; a bounded run gives a trace at step 13
