@@ -12,14 +12,24 @@ package hk_pkg;
   localparam int unsigned HK_QUEUE_DEPTH = 4;
 `else
   localparam int unsigned HK_ROW_LEN = 48;
+`ifdef HK_LAYOUT_SUB_LEN
+  // shorter subarray, only for the layout of hk_cov or the factor of hk_chol alone
+  localparam int unsigned HK_SUB_LEN = `HK_LAYOUT_SUB_LEN;
+`else
   localparam int unsigned HK_SUB_LEN = 16;
+`endif
 `ifdef HK_LAYOUT_LANES
   // fewer identical lanes, only for the layout of a large unit alone
   localparam int unsigned HK_LANES = `HK_LAYOUT_LANES;
 `else
   localparam int unsigned HK_LANES = 8;
 `endif
+`ifdef HK_LAYOUT_ANGLES
+  // fewer angles, only for the layout of the substitution of hk_chol alone
+  localparam int unsigned HK_ANGLES = `HK_LAYOUT_ANGLES;
+`else
   localparam int unsigned HK_ANGLES = 128;
+`endif
   localparam int unsigned HK_QUEUE_DEPTH = 32;
 `endif
 `ifdef HK_LAYOUT_CHANNELS
