@@ -45,13 +45,21 @@ def read_source(path):
 
 def read_cells(path, design):
     lines = read_lines(path)
-    try:
+    sections = [line for line in lines if line.startswith("=== ")]
+    if "=== design hierarchy ===" in sections:
         start = lines.index("=== design hierarchy ===")
-    except ValueError:
-        raise Miss(f"{path} has no design hierarchy section") from None
+        for line in lines[start + 1 :]:
+            fields = line.split()
+            if len(fields) == 3 and fields[2] == design and fields[0].isdigit():
+                return int(fields[0])
+        raise Miss(f"{path}: no cell count for {design}")
+    # A design without submodules has its own section only.
+    if sections != [f"=== {design} ==="]:
+        raise Miss(f"{path} has no design hierarchy section")
+    start = lines.index(sections[0])
     for line in lines[start + 1 :]:
         fields = line.split()
-        if len(fields) == 3 and fields[2] == design and fields[0].isdigit():
+        if len(fields) == 3 and fields[2] == "cells" and fields[0].isdigit():
             return int(fields[0])
     raise Miss(f"{path}: no cell count for {design}")
 
