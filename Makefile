@@ -68,18 +68,21 @@ gates: vectors
 	bash scripts/run_gates.sh $(BUILD) $(GATES_NETLIST)
 
 # LAYOUT PER UNIT
-# Units past about 50,000 cells are laid out with fewer identical slices.
-# hk_cov and hk_chol have none that shrink them, so they are not laid out and
-# the check fails on their missing reports.
-PNR_DESIGNS ?= hk_sfu hk_iqc hk_snap hk_ctl hk_spec hk_cfma
-PNR_UNSPLIT := hk_cov hk_chol
+# Units past about 50,000 cells are laid out at a reduced size, and hk_chol
+# in three parts, as the README's Layout per unit section gives.
+PNR_DESIGNS ?= hk_sfu hk_iqc hk_snap hk_ctl hk_spec hk_cfma hk_cov \
+  hk_chol_factor hk_chol_subst hk_chol
 PNR_DEFINES_hk_iqc := -D HK_LAYOUT_CHANNELS=2
 PNR_DEFINES_hk_cfma := -D HK_LAYOUT_LANES=1
+PNR_DEFINES_hk_cov := -D HK_LAYOUT_SUB_LEN=8
+PNR_DEFINES_hk_chol_factor := -D HK_LAYOUT_SUB_LEN=8
+PNR_DEFINES_hk_chol_subst := -D HK_LAYOUT_LANES=4 -D HK_LAYOUT_ANGLES=64
+PNR_DEFINES_hk_chol := -D HK_PROOF_SIZE
 
 pnr:
 	$(foreach design,$(PNR_DESIGNS),bash syn/run_pnr.sh $(BUILD)/pnr $(design) "$(PNR_DEFINES_$(design))";)
 	$(MAKE) gates
-	$(PYTHON) syn/pnr_check.py $(BUILD)/pnr $(PNR_DESIGNS) $(PNR_UNSPLIT)
+	$(PYTHON) syn/pnr_check.py $(BUILD)/pnr $(PNR_DESIGNS)
 
 # MUTANTS
 mutants: vectors
