@@ -152,8 +152,22 @@ but the clock, because its ports face registers of its neighbours.
 `syn/pnr_corners.tcl` writes the setup and hold slack of each corner from
 the routed design, and `syn/pnr_check.py` fails on a missing report, an
 unparsed line, an unrouted net, a router DRC violation or a negative slack.
-A unit past about 50,000 cells is laid out with fewer identical slices, set
-by a define for that run only (`HK_LAYOUT_LANES`, `HK_LAYOUT_CHANNELS`).
+A unit past about 50,000 cells is laid out at a reduced size, set by defines
+of `hk_pkg` for that run only (`HK_LAYOUT_LANES`, `HK_LAYOUT_CHANNELS`,
+`HK_LAYOUT_SUB_LEN`, `HK_LAYOUT_ANGLES`). Fewer lanes leave the 136
+covariance words of `hk_cov` in place, so `hk_cov` is laid out with an
+8-element subarray, which keeps all eight lanes and banks and holds 36 words.
+`hk_chol` cannot shrink as one design. Its factor schedule needs eight lanes
+at a 16-element subarray, and a chain slice keeps its z file in the 128-word
+macro only while its chains times the subarray length stay 256. So
+`make pnr` lays out the factor (`hk_chol_factor`) with an 8-element
+subarray, the substitution (`hk_chol_subst`) with 4 of its 8 chain slices
+and 64 angles, which leaves each slice as in production, and the whole unit
+at the proof size for its control, its factor store and the wiring between
+its parts. Inside `hk_chol` the ports of these two parts meet a register
+within a multiplexer, a decoder or an adder on each side, and their other
+ports reach the ports of `hk_chol` through one multiplexer or gate at most,
+so the SDC's port budgets hold for them as for a unit.
 
 | Unit | Cells, production size | Layout size |
 |---|---|---|
@@ -163,11 +177,13 @@ by a define for that run only (`HK_LAYOUT_LANES`, `HK_LAYOUT_CHANNELS`).
 | `hk_snap` | 51,119 | production, no identical slices |
 | `hk_iqc` | 72,725 | 2 of 16 channels |
 | `hk_cfma` | 233,908 | 1 of 8 lanes |
-| `hk_cov` | 77,034 | none yet, fewer lanes do not shrink its store |
-| `hk_chol` | 127,177 | none yet, its factor datapath and store are single |
+| `hk_cov` | 79,682 | 8-element subarray, 36,135 cells |
+| `hk_chol` | 129,490 | `hk_chol_factor` with an 8-element subarray (34,378 cells), `hk_chol_subst` with 4 of 8 chain slices (26,319 cells), the whole unit at the proof size (26,177 cells) |
 
-The cell counts are from the flow's synthesis of each unit alone at commit
-dd481ca. The layouts run so far:
+The cell counts are from the flow's synthesis of each unit alone
+(`syn/run_pnr.sh` with `PNR_TARGET=synth`, the first step of `make pnr`) at
+commit dd481ca, those of `hk_cov` and `hk_chol` at 5ad9eac and those of their
+layout designs at 0e78b79. The layouts run so far:
 
 | Design | Size | Cells, synthesis (placed) | Core area | WC setup | WC hold | BC setup | BC hold | Routed nets | Router DRC | Wall time | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
