@@ -39,16 +39,17 @@ export MACRO_PLACE_HALO = 2 2
 HK_DEFINES ?=
 export VERILOG_DEFINES += $(HK_DEFINES)
 
-# Hold is repaired on estimated parasitics before routing. The margin keeps
-# the routed design at zero or more hold slack at the fast corner, where the
-# first layout of hk_iqc missed by 3.4 ps with no margin.
-# hk_spec repairs to zero: the 4,096 flops of its denominator register files
-# sit 0 to 5 ps above hold after the clock tree, and a margin would give each
-# a hold buffer, past the repair's limit of buffers.
+# Hold is repaired on estimated parasitics before routing. A 10 ps margin
+# keeps the routed design at zero or more hold slack at the fast corner,
+# where the first layout of hk_iqc missed by 3.4 ps with none. A 20 ps margin
+# takes hk_ctl past the repair's limit of buffers. hk_spec repairs to zero:
+# the 4,096 flops of its denominator register files sit 0 to 5 ps above hold
+# after the clock tree, and a margin would give each a hold buffer, again
+# past the limit.
 ifeq ($(DESIGN_NAME),hk_spec)
 export HOLD_SLACK_MARGIN = 0
 else
-export HOLD_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 10
 endif
 
 # Before the clock tree is built, each port's delays are counted from the
