@@ -194,20 +194,6 @@ layout designs at 0e78b79. The layouts run so far:
 
 Each line is a check that is not met or not built, with its reason.
 
-- `top_irq_race` fails. A register write lands one cycle later than the
-  interface document's Registers section states (the new value shows in the
-  second cycle after the setup cycle, not the first). So a write of one to a
-  status bit decided in the cycle of its event clears the bit instead of
-  losing to the event, and `irq_o` follows `IRQ_STATUS` and `IRQ_ENABLE`
-  writes one cycle late. No record or sample is affected.
-- `iqc_top_race` fails. A corrector solve reaches `IQC_WINDOWS` and `irq_o`
-  one cycle after the cycle in which it meets the swap rule. With a set
-  pending, a solve that the ports show in cycle c and a chirp-marked channel
-  0 sample in the input register in cycle c, the interface's Where requests
-  meet table gives a swap of the older set and the new set pending without
-  overrun. The design swaps in the new set and sets the overrun bit. Every
-  sample uses a solved and accepted set, and a marker one cycle earlier gives
-  the documented outcome.
 - `make pnr` does not pass. Only `hk_iqc` (two channels) has been laid out
   to the end, and it misses hold at the BC corner by 3.4 ps on 49 short
   register-to-register paths (worst `pend_coef_q[7]` through one OA21x2 to
@@ -233,12 +219,11 @@ Each line is a check that is not met or not built, with its reason.
   register-file wrapper returns the old word. The production netlist checked
   was synthesized before the last change to `hk_chol_subst`, whose cycle
   behaviour is the same.
-- The `make synth` figures are from commit 04827c9. The RTL changes after
-  it remove an unused package function and add the layout-only defines, so
-  the netlist is the same. Timed alone in an earlier synthesis with the
-  same port budgets, `hk_cfma` missed by 123 ps on paths from its operand
-  ports, which in the full design come from registers and pass, so its unit
-  layout may need an RTL change.
+- The `make synth` figures are from commit 04827c9. It has not been run
+  again since the lane's first stage moved to carry-save products and the
+  register writes and corrector events moved one cycle earlier, so the
+  full-design figures do not cover those changes. The unit figures of
+  `make pnr` below do.
 - `make synth` times data pins before placement with ideal clocks and wire
   load models, so its slack does not include placement, wires or the clock
   tree, and hold is not checked there (ideal clocks show up to 49 ps of hold
