@@ -301,6 +301,13 @@ use the model's files.
        overrun, and a later one swaps the second after its overrun
        (interface, Where requests meet)
 
+The top-level programs of one size are built once. ``hk_tb_production``
+and ``hk_tb_proof_size`` in ``dv/tb/top/`` each hold the testbench
+environment and every program of their size, and ``+test=NAME`` picks the
+program that runs. A test still has its own log, result and coverage file in
+``build/tb_NAME``. ``top_proof`` also binds the whole-top properties, so it
+keeps a build of its own.
+
 The generator of ``host_arith`` checks on the model's intermediate values
 that each request of ``top_arith.txt`` meets the corners its ``expect``
 lines name, so a change of the model or of a case that loses a corner stops
@@ -315,7 +322,7 @@ Coverage
 
 ``make test`` builds every testbench with Verilator's ``--coverage-line``
 and ``--coverage-user`` and leaves one ``coverage.dat`` per test in its
-build folder, so the same build and the same run on the same fixed seeds
+own folder, so the same build and the same run on the same fixed seeds
 serve both targets. ``make coverage`` runs ``scripts/coverage.py``, which
 merges the files of the tests that passed with ``verilator_coverage
 --write``, writes annotated sources to ``build/coverage/annotated`` and the

@@ -21,13 +21,23 @@ MAY_HIT = ("checker", "forced")
 TARGET = 90.0
 
 
-def tests(build):
-    """Tests of tests.list that have a testbench, with their known mark."""
+def file_list(name):
+    """The file list that builds a test, as scripts/run_test.sh finds it."""
+    result = subprocess.run(["bash", "scripts/run_test.sh", name], cwd=ROOT,
+                            env=dict(os.environ, STEP="list"), capture_output=True, text=True)
+    return ROOT / result.stdout.strip() if result.returncode == 0 else None
+
+
+def tests():
+    """Tests of tests.list built from a file list, with the list and their known mark."""
     names = {}
     for line in (ROOT / "dv/tb/tests.list").read_text().splitlines():
         words = line.split("#", 1)[0].split()
-        if words and (ROOT / f"dv/tb/tb_{words[0]}.f").exists():
-            names[words[0]] = len(words) > 1 and words[1] == "known"
+        if not words:
+            continue
+        files = file_list(words[0])
+        if files is None or files.suffix == ".f":
+            names[words[0]] = (files, len(words) > 1 and words[1] == "known")
     return names
 
 
@@ -48,10 +58,13 @@ def stale(build, names):
     """Tests whose data is missing or older than their sources, options or vectors."""
     common = [ROOT / "scripts/run_test.sh", ROOT / build / "vectors/done.stamp"]
     out = []
-    for name in names:
+    for name, (files, _) in names.items():
         data = ROOT / build / f"tb_{name}/coverage.dat"
         result = ROOT / build / f"results/{name}.rc"
-        inputs = common + sources(ROOT / f"dv/tb/tb_{name}.f") + [ROOT / f"dv/tb/tb_{name}.args"]
+        if files is None:
+            out.append(name)
+            continue
+        inputs = common + sources(files) + [ROOT / f"dv/tb/tb_{name}.args"]
         newest = max(path.stat().st_mtime for path in inputs if path.exists())
         if not result.exists() or result.stat().st_mtime < newest:
             out.append(name)
@@ -171,14 +184,14 @@ def main():
     failures = []
 
     # DATA OF THE TEST RUN
-    names = tests(build)
+    names = tests()
     rerun = stale(build, names)
     if rerun:
         print(f"coverage: no current data for {' '.join(rerun)}, running them")
         subprocess.run(["bash", "scripts/run_tests.sh", *rerun], cwd=ROOT,
                        env=dict(os.environ, BUILD=build))
     inputs = []
-    for name, known in names.items():
+    for name, (files, known) in names.items():
         data = ROOT / build / f"tb_{name}/coverage.dat"
         result = ROOT / build / f"results/{name}.rc"
         passed = result.exists() and result.read_text().strip() == "0"
@@ -187,7 +200,7 @@ def main():
             print(f"coverage: test {name} failed, its data is left out")
             if not known:
                 failures.append(f"test {name} failed")
-        elif not data.exists() or name in stale(build, [name]):
+        elif not data.exists() or stale(build, {name: (files, known)}):
             failures.append(f"test {name} left no current coverage data")
         else:
             inputs.append(str(data))

@@ -8,9 +8,10 @@ cores="${CORES:-$(nproc)}"
 threads="${THREADS:-2}"
 [ "$threads" -le "$cores" ] || threads="$cores"
 jobs="${JOBS:-$((cores / threads))}"
-# jobs times build threads stays within the cores
+# a build takes its threads and a run one core, within jobs times threads cores
 [ $((jobs * threads)) -le "$cores" ] || jobs=$((cores / threads))
 [ "$jobs" -ge 1 ] || jobs=1
+budget=$((jobs * threads))
 mkdir -p "$build/results"
 
 list="$(grep -v -E '^\s*(#|$)' dv/tb/tests.list)"
@@ -30,24 +31,91 @@ if [ -z "$list" ]; then
   exit 1
 fi
 
-# LONGEST FIRST
-# The last recorded build and run seconds order the tests. A test without
-# them keeps its place in tests.list, which lists the long tests first.
-order=""
+# BUILDS
+# Tests with the same file list share one build. A command line test has
+# none, and a test without a file list fails in its run.
+declare -A target_of run_weight build_weight build_state
 position=0
 while read -r name mark; do
   position=$((position + 1))
-  weight=$((100000 - position))
-  if [ -f "$build/tb_${name}/times" ]; then
-    weight=$(awk '{print $2 + $4}' "$build/tb_${name}/times")
-  fi
-  order+="${weight} ${name}"$'\n'
   rm -f "$build/results/${name}.log" "$build/results/${name}.rc"
+  file="$(STEP=list scripts/run_test.sh "$name" "$build" | tail -n 1)"
+  target=""
+  [ "${file##*.}" = "f" ] && target="$(basename "$file" .f)"
+  target_of[$name]="$target"
+  # LONGEST FIRST
+  # The last recorded seconds order the work. A test without them keeps
+  # its place in tests.list, which lists the long tests first.
+  weight=$((100000 - position))
+  [ -f "$build/tb_${name}/run.seconds" ] && weight="$(cat "$build/tb_${name}/run.seconds")"
+  run_weight[$name]="$weight"
+  if [ -n "$target" ]; then
+    seconds=0
+    [ -f "$build/${target}/built" ] && seconds="$(cat "$build/${target}/built")"
+    # a build goes by its own seconds and its longest run
+    if [ -z "${build_weight[$target]:-}" ] || [ $((seconds + weight)) -gt "${build_weight[$target]}" ]; then
+      build_weight[$target]=$((seconds + weight))
+    fi
+    build_state[$target]="waiting"
+  fi
 done <<< "$list"
-echo "run_tests: ${jobs} jobs of ${threads} build threads"
-printf '%s' "$order" | sort -s -k1,1nr | awk '{print $2}' | \
-  THREADS="$threads" xargs -P "$jobs" -I{} sh -c \
-  "scripts/run_test.sh {} '$build' > '$build/results/{}.log' 2>&1; echo \$? > '$build/results/{}.rc'"
+
+tasks="$(
+  for target in "${!build_weight[@]}"; do echo "${build_weight[$target]} build ${target}"; done
+  while read -r name mark; do echo "${run_weight[$name]} run ${name}"; done <<< "$list"
+)"
+tasks="$(printf '%s\n' "$tasks" | sort -s -k1,1nr | awk '{print $2, $3}')"
+echo "run_tests: ${#build_weight[@]} builds of ${threads} threads and $(echo "$list" | wc -l) runs of one thread, on ${budget} cores"
+
+# SCHEDULE
+# The heaviest task that may start does, as long as its cores are free. A
+# run may start once its build has ended, whether or not the build passed.
+declare -A running_task
+used=0
+wall_start=$SECONDS
+start_task() {
+  local kind="$1" item="$2"
+  if [ "$kind" = "build" ]; then
+    local first
+    first="$(awk -v t="$item" '$2 == t {print $1; exit}' <<< "$pairs")"
+    STEP=build THREADS="$threads" scripts/run_test.sh "$first" "$build" >/dev/null 2>&1 &
+    used=$((used + threads))
+    build_state[$item]="running"
+  else
+    (STEP=run scripts/run_test.sh "$item" "$build" >"$build/results/${item}.log" 2>&1
+      echo $? >"$build/results/${item}.rc") &
+    used=$((used + 1))
+  fi
+  running_task[$!]="$kind $item"
+}
+pairs="$(while read -r name mark; do echo "$name ${target_of[$name]}"; done <<< "$list")"
+while [ -n "$tasks" ] || [ "${#running_task[@]}" -gt 0 ]; do
+  left=""
+  while read -r kind item; do
+    [ -z "$kind" ] && continue
+    cost=1
+    [ "$kind" = "build" ] && cost="$threads"
+    target="${target_of[$item]:-}"
+    if { [ "$kind" = "run" ] && [ -n "$target" ] && [ "${build_state[$target]}" != "done" ]; } ||
+        [ $((used + cost)) -gt "$budget" ]; then
+      left+="${kind} ${item}"$'\n'
+    else
+      start_task "$kind" "$item"
+    fi
+  done <<< "$tasks"
+  tasks="$left"
+  [ "${#running_task[@]}" -gt 0 ] || break
+  wait -n -p finished
+  read -r kind item <<< "${running_task[$finished]}"
+  unset "running_task[$finished]"
+  if [ "$kind" = "build" ]; then
+    used=$((used - threads))
+    build_state[$item]="done"
+  else
+    used=$((used - 1))
+  fi
+done
+wall=$((SECONDS - wall_start))
 
 passed=0
 failed=0
@@ -65,9 +133,13 @@ while read -r name mark; do
     failed=$((failed + 1))
   fi
 done <<< "$list"
+for target in "${!build_weight[@]}"; do
+  [ -f "$build/${target}/built" ] && printf 'time build %-18s %5d s\n' "$target" "$(cat "$build/${target}/built")"
+done | sort -k4,4nr
 while read -r name mark; do
-  [ -f "$build/tb_${name}/times" ] && awk -v n="$name" '{printf "time %-16s build %5d s  run %5d s\n", n, $2, $4}' "$build/tb_${name}/times"
+  [ -f "$build/tb_${name}/run.seconds" ] && printf 'time run   %-18s %5d s\n' "$name" "$(cat "$build/tb_${name}/run.seconds")"
 done <<< "$list"
+echo "run_tests: ${wall} s from the first build to the last run"
 echo "known failing tests: ${known}"
 echo "${passed} passed, ${failed} failed"
 [ "$failed" = "0" ]

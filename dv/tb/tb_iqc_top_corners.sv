@@ -2,8 +2,6 @@ module tb_iqc_top_corners;
   import hk_pkg::*;
   import hk_tb_pkg::*;
 
-  hk_tb_env env ();
-
   logic [31:0] random_state = 32'h51ed_270b;
 
   function automatic logic [31:0] draw();
@@ -92,11 +90,11 @@ module tb_iqc_top_corners;
     expect_reg(REG_IQC_DISCARDS, 32'h0, 32'hffff_ffff, "no discard with TREADY high");
   endtask
 
-  initial begin
+  task automatic main();
     env.reset_block(4);
     env.run_stream("iqc_main", 0, 1'b0);
     reset_under_backpressure();
     channel_out_of_order();
     env.finish();
-  end
+  endtask
 endmodule

@@ -2,8 +2,6 @@ module tb_iqc_top_race;
   import hk_pkg::*;
   import hk_tb_pkg::*;
 
-  hk_tb_env env ();
-
   localparam int unsigned Frames = 1 << HK_WLOG_MIN;
   localparam int unsigned WindowSamples = Frames * HK_CHANNELS;
   localparam int unsigned Samples = 2 * WindowSamples;
@@ -173,7 +171,7 @@ module tb_iqc_top_race;
     end
   endtask
 
-  initial begin
+  task automatic main();
     int delta;
     int unused;
     int first_late;
@@ -252,5 +250,5 @@ module tb_iqc_top_race;
               first_late
               ));
     env.finish();
-  end
+  endtask
 endmodule

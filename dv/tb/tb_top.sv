@@ -1,5 +1,5 @@
 module tb_top;
-  hk_tb_env env ();
-
-  initial env.directed_test();
+  task automatic main();
+    env.directed_test();
+  endtask
 endmodule

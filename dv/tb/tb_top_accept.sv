@@ -1,12 +1,10 @@
 module tb_top_accept;
   import hk_pkg::*;
 
-  hk_tb_env env ();
-
   // The 500 precision trials with a full queue, a 64-cycle memory and four
   // reads outstanding: records bit-exact, peaks against the float64
   // reference, latency of every request and the request period.
-  initial begin
+  task automatic main();
     int unsigned total;
     env.u_mem.read_latency = 64;
     env.u_mem.max_reads = HK_MAX_READS;
@@ -23,5 +21,5 @@ module tb_top_accept;
     env.report_period("full_queue", 2, total - 2);
     env.check_precision("host_accept");
     env.finish();
-  end
+  endtask
 endmodule

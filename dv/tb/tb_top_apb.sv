@@ -2,8 +2,6 @@ module tb_top_apb;
   import hk_pkg::*;
   import hk_tb_pkg::*;
 
-  hk_tb_env env ();
-
   localparam logic [31:0] RowBase = 32'h3000_0000;
   localparam logic [31:0] RingBase = 32'h9000_0000;
 
@@ -168,7 +166,7 @@ module tb_top_apb;
     env.check(env.expect_queue.size() == 0, "the request staged at offset 017 gave its record");
   endtask
 
-  initial begin
+  task automatic main();
     env.u_mem.read_latency = 64;
     fork
       env.record_monitor();
@@ -188,5 +186,5 @@ module tb_top_apb;
     partial_strobes_test();
     ignored_fields();
     env.finish();
-  end
+  endtask
 endmodule

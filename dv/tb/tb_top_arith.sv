@@ -1,13 +1,11 @@
 module tb_top_arith;
   import hk_tb_pkg::*;
 
-  hk_tb_env env ();
-
   // The arithmetic corner requests of dv/tests/cases/top_arith.txt at the
   // proof size, first with the AXI channels always ready and then with
   // random gaps on every channel, each record against the model bit for bit
   // and, in the first run, in the same number of cycles.
-  initial begin
+  task automatic main();
     env.u_mem.read_latency = 64;
     fork
       env.record_monitor();
@@ -43,5 +41,5 @@ module tb_top_arith;
     env.run_script("host_arith", 1'b1);
     env.check_ring_wr("end of the run under backpressure");
     env.finish();
-  end
+  endtask
 endmodule

@@ -2,8 +2,6 @@ module tb_top_corners;
   import hk_pkg::*;
   import hk_tb_pkg::*;
 
-  hk_tb_env env ();
-
   localparam logic [31:0] RowBase = 32'h3000_0000;
   localparam logic [31:0] RingBase = 32'h9000_0000;  // the bench's ring for its own sequences
   localparam logic [IRQ_BITS-1:0] RequestIrqs = 10'h00f;
@@ -434,7 +432,7 @@ module tb_top_corners;
   // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
-  initial begin
+  task automatic main();
     int found;
     env.u_mem.read_latency = 64;
     env.u_mem.max_reads = HK_MAX_READS;
@@ -480,5 +478,5 @@ module tb_top_corners;
     for (int unsigned point = 0; point < 4; point++) reset_mid_traffic(point);
     reset_between_push_words();
     env.finish();
-  end
+  endtask
 endmodule

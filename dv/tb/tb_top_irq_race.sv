@@ -2,8 +2,6 @@ module tb_top_irq_race;
   import hk_pkg::*;
   import hk_tb_pkg::*;
 
-  hk_tb_env env ();
-
   localparam logic [31:0] RowBase = 32'h3000_0000;
   localparam int unsigned Trials = 12;
   localparam logic [IRQ_BITS-1:0] ClearBits = 10'((1 << IRQ_DONE) | (1 << IRQ_WRITE_ERR));
@@ -43,7 +41,7 @@ module tb_top_irq_race;
   // requests meet). Each trial starts the clearing write a different number
   // of cycles after WLAST, so the response falls before, in and after its
   // setup cycle. Every other trial answers SLVERR.
-  initial begin
+  task automatic main();
     int unsigned outcomes[int];
     env.u_mem.read_latency = 64;
     fork
@@ -158,5 +156,5 @@ module tb_top_irq_race;
               ) ? outcomes[1] : 0
               ));
     env.finish();
-  end
+  endtask
 endmodule

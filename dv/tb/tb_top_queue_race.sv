@@ -2,8 +2,6 @@ module tb_top_queue_race;
   import hk_pkg::*;
   import hk_tb_pkg::*;
 
-  hk_tb_env env ();
-
   localparam logic [31:0] RowBase = 32'h3000_0000;
   localparam int Before = 30;  // probes from this many cycles before the row read
   localparam int After = 3;
@@ -79,7 +77,7 @@ module tb_top_queue_race;
     void'(env.drop_expected());
   endtask
 
-  initial begin
+  task automatic main();
     int unsigned failures;
     int read_offset;
     int probe_offset;
@@ -153,5 +151,5 @@ module tb_top_queue_race;
               failures
               ));
     env.finish();
-  end
+  endtask
 endmodule

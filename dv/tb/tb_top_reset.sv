@@ -2,8 +2,6 @@ module tb_top_reset;
   import hk_pkg::*;
   import hk_tb_pkg::*;
 
-  hk_tb_env env ();
-
   localparam logic [31:0] RowBase = 32'h3000_0000;
   localparam logic [31:0] RingBase = 32'h9000_0000;
   localparam int unsigned Points = 5;
@@ -155,7 +153,7 @@ module tb_top_reset;
   // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
-  initial begin
+  task automatic main();
     int unsigned matched_before;
     env.u_mem.read_latency = 64;
     env.u_mem.max_reads = HK_MAX_READS;
@@ -186,5 +184,5 @@ module tb_top_reset;
               2 * Points
               ));
     env.finish();
-  end
+  endtask
 endmodule

@@ -2,8 +2,6 @@ module tb_top_ring;
   import hk_pkg::*;
   import hk_tb_pkg::*;
 
-  hk_tb_env env ();
-
   localparam logic [31:0] RowBase = 32'h3000_0000;
   localparam logic [31:0] RingBase = 32'h9000_0400;
   localparam int unsigned Waiting = 20_000;  // cycles that must pass with no record written
@@ -128,7 +126,7 @@ module tb_top_ring;
     env.check_ring_wr("DECERR on a record");
   endtask
 
-  initial begin
+  task automatic main();
     env.u_mem.read_latency = 64;
     env.u_mem.max_reads = HK_MAX_READS;
     fork
@@ -151,5 +149,5 @@ module tb_top_ring;
     ring_ahead();
     decode_errors();
     env.finish();
-  end
+  endtask
 endmodule

@@ -2,8 +2,6 @@ module tb_top_shared;
   import hk_pkg::*;
   import hk_tb_pkg::*;
 
-  hk_tb_env env ();
-
   localparam logic [31:0] RowBase = 32'h3000_0000;
 
   // The corrector and the request path share the register block and the
@@ -56,7 +54,7 @@ module tb_top_shared;
     env.monitor_consume = 1'b0;
   endtask
 
-  initial begin
+  task automatic main();
     int unsigned requests;
     env.u_mem.read_latency = 64;
     env.record_verbose = 1'b0;
@@ -92,5 +90,5 @@ module tb_top_shared;
               env.records_mismatched
               ));
     env.finish();
-  end
+  endtask
 endmodule

@@ -2,8 +2,6 @@ module tb_top_stress;
   import hk_pkg::*;
   import hk_tb_pkg::*;
 
-  hk_tb_env env ();
-
   // The directed host script twice, each time with random gaps on every AXI
   // channel and random idle cycles between host operations from a different
   // seed, so requests interleave differently, the second run also with the
@@ -29,7 +27,7 @@ module tb_top_stress;
     env.run_script("host_directed", 1'b1);
   endtask
 
-  initial begin
+  task automatic main();
     int unsigned first_count;
     int unsigned differences;
     env.u_mem.read_latency = 64;
@@ -59,5 +57,5 @@ module tb_top_stress;
               differences
               ));
     env.finish();
-  end
+  endtask
 endmodule

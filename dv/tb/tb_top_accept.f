@@ -1,3 +1,0 @@
--f rtl/hk_rsp.f
--f dv/tb/top/hk_tb_top.f
-dv/tb/tb_top_accept.sv

@@ -76,8 +76,9 @@ runs, is
 make lint elab test coverage formal mutants
 ```
 
-`CORES` (all cores by default) and `THREADS` (2) set how many tests run at
-once, `CORES / THREADS`, and how many threads build each one.
+`CORES` (all cores by default) and `THREADS` (2) set how many cores the
+tests use and how many threads build each testbench. A build takes `THREADS`
+of the cores and a test run takes one.
 
 - `make lint` runs Verilator `-Wall` and slang on the production and
   proof-size builds, and checks the register header against the interface
@@ -86,8 +87,9 @@ once, `CORES / THREADS`, and how many threads build each one.
   combinational loop, or an undriven or multiply driven net.
 - `make test` generates the vector files from the model and runs every test
   of `dv/tb/tests.list` from random initial state with assertions on, longest
-  first, each built with coverage counters. It ends with the line
-  `N passed, N failed`.
+  first, each built with coverage counters. The top-level tests of one size
+  share one build and pick their program with `+test=NAME`. It ends with the
+  line `N passed, N failed`.
 - `make coverage` merges the coverage data of the passing tests (running any
   test whose data is missing or out of date), prints line and branch
   coverage per unit and over `rtl/` and every cover point with its hit
