@@ -1140,14 +1140,16 @@ Proof properties in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every property module is bound with ``bind`` into each testbench that drives
-its unit, at the unit's testbench and at the top level, where the binds sit in
-``dv/tb/top/hk_tb_binds.sv``. So ``make test`` checks each proved property,
-each strengthening assertion except ``FlightCount`` and each neighbour rule on
-the traffic of the tests, at production size and at the proof size, through
-resets in mid-traffic. The top-level tests are ``top``, ``top_stress``,
-``top_proof``, ``top_accept``, ``top_corners``, ``iqc_top``, ``iqc_top_w18``
-and ``iqc_top_corners``. A failing property or rule stops the test with an
-assertion error.
+its unit, at the unit's testbench and at the top level. The binds sit in one
+file per unit (``dv/formal/fv_cov_bind.sv`` for ``hk_cov``), which the unit
+testbenches and the top level share. The ``snap`` and ``spec`` testbenches
+keep binds of their own, with one rule turned off as the table below says.
+So ``make test`` checks each proved property, each strengthening assertion
+except ``FlightCount`` and each neighbour rule on the traffic of the tests, at
+production size and at the proof size, through resets in mid-traffic. The
+top-level tests are ``top``, ``top_stress``, ``top_proof``, ``top_accept``,
+``top_corners``, ``iqc_top``, ``iqc_top_w18`` and ``iqc_top_corners``. A
+failing property or rule stops the test with an assertion error.
 
 .. list-table::
    :header-rows: 1

@@ -6,4 +6,5 @@ rtl/hk_cfma_real.sv
 rtl/hk_cfma_lane.sv
 rtl/hk_cfma.sv
 dv/formal/fv_cfma_check.sv
+dv/formal/fv_cfma_bind.sv
 dv/tb/tb_cfma.sv

@@ -424,12 +424,3 @@ module tb_cfma;
   end
 
 endmodule
-
-// Proof properties of the lane array, checked in simulation too
-bind hk_cfma fv_cfma_check u_fv_cfma_check (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .cov_op_i (cov_op_i),
-    .chol_op_i(chol_op_i),
-    .res_i    (res_o)
-);

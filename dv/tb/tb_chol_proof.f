@@ -18,5 +18,7 @@ rtl/hk_chol_subst.sv
 rtl/hk_chol.sv
 dv/formal/fv_cfma_check.sv
 dv/formal/fv_chol_check.sv
+dv/formal/fv_cfma_bind.sv
+dv/formal/fv_chol_bind.sv
 dv/tb/tb_chol.sv
 dv/tb/tb_chol_proof.sv

@@ -8,4 +8,5 @@ rtl/hk_cov_fb.sv
 rtl/hk_ram_regfile.sv
 rtl/hk_cov.sv
 dv/formal/fv_cov_check.sv
+dv/formal/fv_cov_bind.sv
 dv/tb/tb_cov.sv

@@ -14,5 +14,7 @@ rtl/hk_ram_regfile.sv
 rtl/hk_cov.sv
 dv/formal/fv_cfma_check.sv
 dv/formal/fv_cov_check.sv
+dv/formal/fv_cfma_bind.sv
+dv/formal/fv_cov_bind.sv
 dv/tb/tb_cov.sv
 dv/tb/tb_cov_lanes.sv

@@ -9,5 +9,6 @@ rtl/hk_cov_fb.sv
 rtl/hk_ram_regfile.sv
 rtl/hk_cov.sv
 dv/formal/fv_cov_check.sv
+dv/formal/fv_cov_bind.sv
 dv/tb/tb_cov.sv
 dv/tb/tb_cov_proof.sv

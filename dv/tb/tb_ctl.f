@@ -8,4 +8,5 @@ rtl/hk_ctl_writer.sv
 rtl/hk_ctl.sv
 dv/formal/fv_ctl_check.sv
 dv/formal/fv_writer_check.sv
+dv/formal/fv_ctl_bind.sv
 dv/tb/tb_ctl.sv

@@ -5,4 +5,5 @@ rtl/hk_ram_1r1w.sv
 rtl/hk_iqc_moments.sv
 rtl/hk_iqc.sv
 dv/formal/fv_iqc_check.sv
+dv/formal/fv_iqc_bind.sv
 dv/tb/tb_iqc.sv

@@ -16,4 +16,10 @@ dv/formal/fv_iqc_check.sv
 dv/formal/fv_snap_check.sv
 dv/formal/fv_spec_check.sv
 dv/formal/fv_cov_check.sv
-dv/tb/top/hk_tb_binds.sv
+dv/formal/fv_cfma_bind.sv
+dv/formal/fv_chol_bind.sv
+dv/formal/fv_ctl_bind.sv
+dv/formal/fv_iqc_bind.sv
+dv/formal/fv_snap_bind.sv
+dv/formal/fv_spec_bind.sv
+dv/formal/fv_cov_bind.sv
