@@ -135,8 +135,8 @@ of the cores and a test run takes one.
 | setup slack at 2,500 ps, slow corner, full design at production size | 0 ps or more | 383.8 ps after pre-placement buffering (lanes of `hk_cfma`), 607.5 ps before it with no endpoint failing, 629,795 cells | `make synth` |
 | records bit-exact, proof-size netlist in Icarus from unknown state | all | 59 of 59, the whole directed host script with a reset in it, 21,556 cycles | `make gates` |
 | control outputs known after reset from unknown state, proof-size and production netlists | known | from `rst_n` falling, before the first clock edge, on every later cycle of each run | `make gates` |
-| time of `make lint elab test`, clean clone, 8 cores | 10 minutes | 17.7 minutes, with the pip installs and the vectors | `.ci/run` |
-| time of the whole CI command, clean clone, 8 cores | 30 minutes | 27.2 minutes | `.ci/run` |
+| time of `make lint elab test`, clean clone, 8 cores | 10 minutes | 17.7 minutes, with the pip installs and the vectors, before the top-level tests shared their builds | `.ci/run` |
+| time of the whole CI command, clean clone, 8 cores | 30 minutes | 27.2 minutes, before the top-level tests shared their builds | `.ci/run` |
 
 The precision study uses a loading factor of 0.01. With less loading the
 bit-exact model still meets 95 %, with 499 of 500 hits and a worst power
@@ -241,14 +241,17 @@ Each line is a check that is not met or not built, with its reason.
   16-bit samples once D has passed its finite and positive check. It is
   kept as a guard on a value that feeds the coefficients, tested by forcing
   its register in the `sfu` unit test and excluded from coverage as such.
-- `make lint elab test` takes 17.7 minutes on a clean clone on 8 cores,
-  above the ten-minute aim (a synthesis used one core alongside). Lint,
-  elaboration, the pip installs and the vectors take about 3 minutes, and
-  the tests run as 4 jobs of 2 build threads, longest first. The longest
-  test, `iqc_top_w18`, needs 87 s to build and 553 s to run, so the tests
-  cannot finish in under 10.7 minutes as they are. A second run with 8 jobs
-  of one build thread (`THREADS=1`, nothing else running, no installs) took
-  16.1 minutes, with each build about twice as slow. Sharing one build among the top-level tests that differ only in
-  their test program is the next step.
+- `make lint elab test` took 17.7 minutes on a clean clone on 8 cores,
+  above the ten-minute aim, when every test had a build of its own. The
+  top-level tests of one size now share one build, so `make test` makes 18
+  Verilator builds instead of 32, and a test run takes one core instead of a
+  build's two. The command has not been timed on 8 cores since. From the
+  per-test times of that run and the times of the two shared builds, the
+  tests should take about 11.6 minutes instead of 14.4 and the command about
+  15 minutes. One chain sets that time: the production-size build (about
+  2.5 minutes) and the 553 s run of `iqc_top_w18`, after about 3 minutes of
+  lint, elaboration, pip installs and vectors. Over its first 600,000
+  cycles, the C++ built at `-O2` instead of Verilator's `-Os` ran no faster,
+  and a model of two threads ran 1.2 times as fast on two cores.
 - The result writer has one record in flight at a time, so a slow write
   response delays the next record's address.
