@@ -12,19 +12,7 @@ module hk_tb_production;
   tb_iqc_top_w18 u_iqc_top_w18 ();
 
   // PROGRAM CHOICE
-  // Each program has an initial block of its own, which waits for good
-  // unless +test names the program. Its long body so stays at the top of the
-  // block, where Verilator splits it into functions that compile in parallel.
-  event never;
-  bit   started = 1'b0;
-
-  function automatic bit chosen(input string name);
-    string test;
-    bit    match;
-    match   = $value$plusargs("test=%s", test) != 0 && test == name;
-    started = started || match;
-    return match;
-  endfunction
+  `include "hk_tb_choice.svh"
 
   initial begin
     if (!chosen("top")) @(never);
@@ -59,16 +47,5 @@ module hk_tb_production;
   initial begin
     if (!chosen("iqc_top_w18")) @(never);
     u_iqc_top_w18.main();
-  end
-
-  // a name of no program here fails the run
-  initial begin
-    string test = "";
-    #1;
-    if (!started) begin
-      void'($value$plusargs("test=%s", test));
-      env.check(1'b0, $sformatf("+test=%s names a program of this build", test));
-      env.finish();
-    end
   end
 endmodule
