@@ -301,6 +301,13 @@ use the model's files.
        overrun, and a later one swaps the second after its overrun
        (interface, Where requests meet)
 
+The top-level programs of one size are built once. ``hk_tb_production``
+and ``hk_tb_proof_size`` in ``dv/tb/top/`` each hold the testbench
+environment and every program of their size, and ``+test=NAME`` picks the
+program that runs. A test still has its own log, result and coverage file in
+``build/tb_NAME``. ``top_proof`` also binds the whole-top properties, so it
+keeps a build of its own.
+
 The generator of ``host_arith`` checks on the model's intermediate values
 that each request of ``top_arith.txt`` meets the corners its ``expect``
 lines name, so a change of the model or of a case that loses a corner stops
@@ -315,7 +322,7 @@ Coverage
 
 ``make test`` builds every testbench with Verilator's ``--coverage-line``
 and ``--coverage-user`` and leaves one ``coverage.dat`` per test in its
-build folder, so the same build and the same run on the same fixed seeds
+own folder, so the same build and the same run on the same fixed seeds
 serve both targets. ``make coverage`` runs ``scripts/coverage.py``, which
 merges the files of the tests that passed with ``verilator_coverage
 --write``, writes annotated sources to ``build/coverage/annotated`` and the
@@ -1136,14 +1143,16 @@ Proof properties in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every property module is bound with ``bind`` into each testbench that drives
-its unit, at the unit's testbench and at the top level, where the binds sit in
-``dv/tb/top/hk_tb_binds.sv``. So ``make test`` checks each proved property,
-each strengthening assertion except ``FlightCount`` and each neighbour rule on
-the traffic of the tests, at production size and at the proof size, through
-resets in mid-traffic. The top-level tests are ``top``, ``top_stress``,
-``top_proof``, ``top_accept``, ``top_corners``, ``iqc_top``, ``iqc_top_w18``
-and ``iqc_top_corners``. A failing property or rule stops the test with an
-assertion error.
+its unit, at the unit's testbench and at the top level. The binds sit in one
+file per unit (``dv/formal/fv_cov_bind.sv`` for ``hk_cov``), which the unit
+testbenches and the top level share. The ``snap`` and ``spec`` testbenches
+keep binds of their own, with one rule turned off as the table below says.
+So ``make test`` checks each proved property, each strengthening assertion
+except ``FlightCount`` and each neighbour rule on the traffic of the tests, at
+production size and at the proof size, through resets in mid-traffic. The
+top-level tests are ``top``, ``top_stress``, ``top_proof``, ``top_accept``,
+``top_corners``, ``iqc_top``, ``iqc_top_w18`` and ``iqc_top_corners``. A
+failing property or rule stops the test with an assertion error.
 
 .. list-table::
    :header-rows: 1

@@ -1,0 +1,51 @@
+// Top-level testbench at production size, running the program that +test names.
+module hk_tb_production;
+  hk_tb_env env ();
+
+  // PROGRAMS
+  tb_top u_top ();
+  tb_top_accept u_top_accept ();
+  tb_top_corners u_top_corners ();
+  tb_top_stress u_top_stress ();
+  tb_iqc_top u_iqc_top ();
+  tb_iqc_top_corners u_iqc_top_corners ();
+  tb_iqc_top_w18 u_iqc_top_w18 ();
+
+  // PROGRAM CHOICE
+  `include "hk_tb_choice.svh"
+
+  initial begin
+    if (!chosen("top")) @(never);
+    u_top.main();
+  end
+
+  initial begin
+    if (!chosen("top_accept")) @(never);
+    u_top_accept.main();
+  end
+
+  initial begin
+    if (!chosen("top_corners")) @(never);
+    u_top_corners.main();
+  end
+
+  initial begin
+    if (!chosen("top_stress")) @(never);
+    u_top_stress.main();
+  end
+
+  initial begin
+    if (!chosen("iqc_top")) @(never);
+    u_iqc_top.main();
+  end
+
+  initial begin
+    if (!chosen("iqc_top_corners")) @(never);
+    u_iqc_top_corners.main();
+  end
+
+  initial begin
+    if (!chosen("iqc_top_w18")) @(never);
+    u_iqc_top_w18.main();
+  end
+endmodule

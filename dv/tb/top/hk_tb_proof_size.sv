@@ -1,0 +1,63 @@
+// Top-level testbench at the proof size, running the program that +test names.
+module hk_tb_proof_size;
+  hk_tb_env env ();
+
+  // PROGRAMS
+  tb_top_apb u_top_apb ();
+  tb_top_arith u_top_arith ();
+  tb_top_irq_race u_top_irq_race ();
+  tb_top_queue_race u_top_queue_race ();
+  tb_top_reset u_top_reset ();
+  tb_top_ring u_top_ring ();
+  tb_top_shared u_top_shared ();
+  tb_iqc_top_race u_iqc_top_race ();
+  tb_iqc_top_reject u_iqc_top_reject ();
+
+  // PROGRAM CHOICE
+  `include "hk_tb_choice.svh"
+
+  initial begin
+    if (!chosen("top_apb")) @(never);
+    u_top_apb.main();
+  end
+
+  initial begin
+    if (!chosen("top_arith")) @(never);
+    u_top_arith.main();
+  end
+
+  initial begin
+    if (!chosen("top_irq_race")) @(never);
+    u_top_irq_race.main();
+  end
+
+  initial begin
+    if (!chosen("top_queue_race")) @(never);
+    u_top_queue_race.main();
+  end
+
+  initial begin
+    if (!chosen("top_reset")) @(never);
+    u_top_reset.main();
+  end
+
+  initial begin
+    if (!chosen("top_ring")) @(never);
+    u_top_ring.main();
+  end
+
+  initial begin
+    if (!chosen("top_shared")) @(never);
+    u_top_shared.main();
+  end
+
+  initial begin
+    if (!chosen("iqc_top_race")) @(never);
+    u_iqc_top_race.main();
+  end
+
+  initial begin
+    if (!chosen("iqc_top_reject")) @(never);
+    u_iqc_top_reject.main();
+  end
+endmodule
