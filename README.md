@@ -150,7 +150,14 @@ unit, so `make pnr` lays out each unit as a design of its own, from
 `syn/config.mk` and `syn/constraint.sdc` with `DESIGN_NAME` set to the unit,
 at 2,500 ps, WC and BC corners, with the RAM macros behind the wrappers.
 Each unit keeps the SDC's separate minimum and maximum delays on every port
-but the clock, because its ports face registers of its neighbours.
+but the clock, because its ports face registers of its neighbours. Those
+registers hang on the same clock tree in the full design, so before the
+unit's own tree is built `syn/pnr_port_clocks.tcl` counts each port's
+delays from the clock pin of the register the port faces (the flow's
+`PRE_CTS_TCL` step). Timed against the ideal clock edge instead, every port
+path of a unit layout met registers clocked 250 to 450 ps later, and the
+hold repair of `hk_spec` ran out of buffers. Hold is repaired with a 10 ps
+margin, `hk_spec` with none (`syn/config.mk` gives the reasons).
 `syn/pnr_corners.tcl` writes the setup and hold slack of each corner from
 the routed design, and `syn/pnr_check.py` fails on a missing report, an
 unparsed line, an unrouted net, a router DRC violation or a negative slack.
