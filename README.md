@@ -196,6 +196,7 @@ layout designs at 0e78b79. The layouts run so far:
 
 | Design | Size | Cells, synthesis (placed) | Core area | WC setup | WC hold | BC setup | BC hold | Routed nets | Router DRC | Wall time | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
+| `hk_cfma` at 7cea4cd | 1 of 8 lanes | 30,065 (32,388) | 8,647 um^2 | 285.0 ps | 78.4 ps | 918.1 ps | 15.2 ps | 31,372 | 0 | 77 min | `make pnr PNR_DESIGNS=hk_cfma` |
 | `hk_iqc` at cb2dff9 | 2 channels | 21,157 (24,874) | 6,711 um^2 | 113.8 ps | 52.3 ps | 256.6 ps | -3.4 ps, 49 endpoints | 23,840 | 0 | 29 min | `make pnr PNR_DESIGNS=hk_iqc` |
 | `hk_sfu` at dd481ca | production | 40,520 | 12,743 um^2 | stopped in detailed routing | | | | | | 106 min | `make pnr PNR_DESIGNS=hk_sfu` |
 
