@@ -192,28 +192,47 @@ so the SDC's port budgets hold for them as for a unit.
 The cell counts are from the flow's synthesis of each unit alone
 (`syn/run_pnr.sh` with `PNR_TARGET=synth`, the first step of `make pnr`) at
 commit dd481ca, those of `hk_cov` and `hk_chol` at 5ad9eac and those of their
-layout designs at 0e78b79. The layouts run so far:
+layout designs at 0e78b79. The layouts run so far, each figure read by
+`syn/pnr_check.py` from the flow's reports of the run (`make pnr
+PNR_DESIGNS=<design>`), wall time on a machine shared with two other runs:
 
 | Design | Size | Cells, synthesis (placed) | Core area | WC setup | WC hold | BC setup | BC hold | Routed nets | Router DRC | Wall time | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `hk_cfma` at 7cea4cd | 1 of 8 lanes | 30,065 (32,388) | 8,647 um^2 | 285.0 ps | 78.4 ps | 918.1 ps | 15.2 ps | 31,372 | 0 | 77 min | `make pnr PNR_DESIGNS=hk_cfma` |
-| `hk_iqc` at cb2dff9 | 2 channels | 21,157 (24,874) | 6,711 um^2 | 113.8 ps | 52.3 ps | 256.6 ps | -3.4 ps, 49 endpoints | 23,840 | 0 | 29 min | `make pnr PNR_DESIGNS=hk_iqc` |
-| `hk_sfu` at dd481ca | production | 40,520 | 12,743 um^2 | stopped in detailed routing | | | | | | 106 min | `make pnr PNR_DESIGNS=hk_sfu` |
+| `hk_iqc` at 7484e8d | 2 of 16 channels | 21,210 (24,562) | 6,742 um^2 | 22.4 ps | 59.2 ps | 255.8 ps | 5.6 ps | 23,523 | 0 | 44 min | `make pnr PNR_DESIGNS=hk_iqc` |
+| `hk_spec` at dc9b652 | production | 30,009 (31,759) | 17,325 um^2 | 404.6 ps | -11.6 ps, 1 endpoint | 897.9 ps | -2.8 ps, 49 endpoints | 30,451 | 0 | 85 min | `make pnr PNR_DESIGNS=hk_spec` |
+
+Earlier runs, before the port clock reference and the hold margins:
+`hk_iqc` at cb2dff9 (21,157 cells) routed with 0 DRC, 113.8 ps WC and
+256.6 ps BC setup, 52.3 ps WC hold and -3.4 ps BC hold on 49 endpoints, in
+29 minutes. `hk_sfu` at dd481ca (40,520 cells) was stopped in detailed
+routing after 106 minutes for the machine's memory, at 301 ps setup after
+global routing. Three runs of `hk_spec` stopped in clock tree hold repair
+at the repair's buffer limit: against the ideal port clock with a 20 ps
+margin, against a virtual port clock 350 ps late with a 20 ps margin, and
+with the present port reference and a 20 ps margin. `hk_ctl` at 7484e8d
+passed clock tree hold repair with the 10 ps margin (1,752 hold buffers)
+and was stopped in detailed routing to keep the machine's memory for the
+runs above.
 
 ## Known issues
 
 Each line is a check that is not met or not built, with its reason.
 
-- `make pnr` does not pass. Only `hk_iqc` (two channels) has been laid out
-  to the end, and it misses hold at the BC corner by 3.4 ps on 49 short
-  register-to-register paths (worst `pend_coef_q[7]` through one OA21x2 to
-  `active_q[7]`). The flow repaired hold with a 0 ps margin on estimated
-  parasitics, so the next attempt adds a hold margin (`HOLD_SLACK_MARGIN`)
-  and re-runs. The `hk_sfu` layout was stopped in detailed routing when the
-  shared machine ran short of memory (46,066 nets, 301 ps setup and 0.03 ps
-  hold at global routing). `hk_ctl`, `hk_spec`, `hk_snap` and `hk_cfma` have
-  not been laid out yet, and `hk_cov` and `hk_chol` need a layout split
-  below the unit that `make pnr` does not have.
+- `make pnr` does not pass. `hk_cfma` (one lane) and `hk_iqc` (two
+  channels) meet every check. `hk_spec` routes with no DRC and meets setup
+  but misses hold after routing, by 11.6 ps at WC on one port path
+  (`tab_i[41]` to `tab_bank_q[1]`, whose delays count from the clock of a
+  RAM macro that port also feeds, 49 ps ahead of the register's clock) and
+  by 2.8 ps at BC on 49 flops of its denominator register files, which the
+  flow repairs to zero slack only, as a margin takes the repair past its
+  buffer limit. This is its fourth run; a next one would repair those flops
+  with a margin of a few picoseconds and reference each port to its
+  earliest register. `hk_ctl` and `hk_sfu` have been stopped for memory
+  before the end of their runs, and `hk_snap`, `hk_cov`, `hk_chol_factor`,
+  `hk_chol_subst` and `hk_chol` at the proof size have not been laid out. A
+  unit layout takes 45 to 85 minutes and 7 to 12 GB here, so this machine
+  runs two at a time.
 - The unit layouts do not time reset recovery and removal, because the SDC
   cuts timing from `rst_ni`, which in the top comes from the synchronizer.
 - `make gates` has not run to its end. The corrector stream has to pass
