@@ -254,9 +254,14 @@ def flop_next(ff, state, before, after):
     clock_before = evaluate(ff["clocked_on"], before)
     clock_after = evaluate(ff["clocked_on"], after)
     data = evaluate(ff["next_state"], after)
+    # An unknown clock is taken as a possible edge when it leaves or reaches
+    # a known level other than through x to 0, and any other change while
+    # it is unknown loses the state. The Liberty view leaves this open, and
+    # it is at least as pessimistic as the platform models.
     if clock_before == ZERO and clock_after == ONE:
         clocked = data
-    elif clock_before != ONE and clock_after != ZERO and clock_before != clock_after:
+    elif clock_before != clock_after and UNKNOWN in (clock_before, clock_after) and \
+            (clock_before, clock_after) != (UNKNOWN, ZERO):
         clocked = merge((state, data))
     elif clock_before == clock_after == UNKNOWN:
         clocked = UNKNOWN
