@@ -30,10 +30,11 @@ if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
   fail tools "FLOW_HOME does not point at the OpenROAD flow"
   close
 fi
-cells=("$FLOW_HOME"/platforms/asap7/verilog/stdcell/*RVT*.v
+stock=("$FLOW_HOME"/platforms/asap7/verilog/stdcell/*RVT*.v
   "$FLOW_HOME"/platforms/asap7/verilog/stdcell/empty.v)
-for cell in "${cells[@]}"; do
-  [ -f "$cell" ] || { fail tools "cell models $cell missing"; close; }
+liberty=("$FLOW_HOME"/platforms/asap7/lib/NLDM/asap7sc7p5t_{AO,OA,INVBUF,SIMPLE,SEQ}_RVT_SS_nldm_*.lib*)
+for file in "${stock[@]}" "${liberty[@]}"; do
+  [ -f "$file" ] || { fail tools "platform file $file missing"; close; }
 done
 
 # SYNTHESIS AT PROOF SIZE
@@ -55,6 +56,45 @@ else
   proof=""
 fi
 
+# CELL MODELS
+# The runs use functional models written from the Liberty files, which
+# Icarus runs about three times as fast as the platform's. Every cell that
+# the netlists use is first driven alike through both sets, with unknown
+# values on every pin but the clock, and the outputs must agree throughout.
+models="$work/cells/models.v"
+mkdir -p "$work/cells"
+rm -f "$models"
+netlists=()
+for netlist in "$proof" "$production"; do
+  [ -n "$netlist" ] && [ -s "$netlist" ] && netlists+=("$netlist")
+done
+if [ "${#netlists[@]}" = "0" ]; then
+  fail cells "no netlist to take the cells from"
+elif ! python3 scripts/gen_cell_models.py --liberty "${liberty[@]}" --netlist "${netlists[@]}" \
+    --models "$models" --bench "$work/cells/check.v" >"$work/cells/gen.log" 2>&1; then
+  cat "$work/cells/gen.log"
+  fail cells "model generation failed"
+  rm -f "$models"
+else
+  for kind in stock generated; do
+    files=("${stock[@]}")
+    [ "$kind" = "generated" ] && files=("$models")
+    iverilog -g2012 -s cell_check -o "$work/cells/$kind.vvp" "$work/cells/check.v" "${files[@]}" \
+      >"$work/cells/$kind.build.log" 2>&1 &&
+      vvp -n "$work/cells/$kind.vvp" >"$work/cells/$kind.txt" 2>&1
+  done
+  lines="$(grep -c '^[0-9]' "$work/cells/stock.txt")"
+  if [ "$lines" -gt 0 ] && cmp -s "$work/cells/stock.txt" "$work/cells/generated.txt"; then
+    echo "GATES cell models: $(sed -n 's/^gen_cell_models: //p' "$work/cells/gen.log"), $lines cell steps, every output equal to the platform's"
+    echo "RESULT gates_cells PASS"
+    passed=$((passed + 1))
+  else
+    diff "$work/cells/stock.txt" "$work/cells/generated.txt" | head -n 20
+    fail cells "generated cell models differ from the platform's, see $work/cells"
+    rm -f "$models"
+  fi
+fi
+
 # BUILD
 # compile NAME NETLIST DEFINE builds the bench around one netlist.
 compile() {
@@ -64,10 +104,11 @@ compile() {
     echo "GATES $name: netlist $netlist missing"
     return
   fi
+  [ -s "$models" ] || return
   start=$SECONDS
   # shellcheck disable=SC2086
   if nice -n 10 iverilog -g2012 $define -s tb_gates -o "$work/$name.vvp" \
-      "${cells[@]}" "$netlist" -c dv/gates/tb_gates.f >"$work/$name.build.log" 2>&1; then
+      "$models" "$netlist" -c dv/gates/tb_gates.f >"$work/$name.build.log" 2>&1; then
     echo "GATES $name: $netlist compiled in $((SECONDS - start)) s"
   else
     tail -n 20 "$work/$name.build.log"
@@ -95,13 +136,16 @@ simulate() {
   ) &
 }
 
-# The whole directed host script and the corrector stream up to the
-# register check after its first swap, unless GATES_RECORDS or
-# GATES_STREAM_CYCLES cut them short, since the stream alone takes hours.
+# The whole directed host script and the whole corrector stream iqc_gates,
+# unless GATES_RECORDS or GATES_STREAM_CYCLES cut them short.
+if ! python3 dv/gates/gen_gates_stream.py --out "$build/vectors/gates" >"$work/stream.log" 2>&1; then
+  cat "$work/stream.log"
+  fail stream_vectors "corrector stream generation failed"
+fi
+simulate proof_stream proof +stream_dir="$build/vectors/gates" +stream=iqc_gates \
+  +checkpoints=0 +stream_cycles="${GATES_STREAM_CYCLES:-0}" +watchdog=2000000
 simulate proof_requests proof +vectors="$build/vectors/model_proof" +script=host_directed \
   +records="${GATES_RECORDS:-0}" +watchdog=2000000
-simulate proof_stream proof +stream_dir="$build/vectors/model" +stream=iqc_main \
-  +checkpoints=2 +stream_cycles="${GATES_STREAM_CYCLES:-0}" +watchdog=2000000
 simulate production production +idle=32
 wait
 

@@ -102,16 +102,30 @@ once, `CORES / THREADS`, and how many threads build each one.
   the OpenROAD flow.
 - `make gates` synthesizes the proof-size top with the same flow and
   configuration (`HK_DEFINES="-D HK_PROOF_SIZE"`) and runs the testbench of
-  `dv/gates/` on the netlist in Icarus Verilog 13, with the platform's
-  `verilog/stdcell` models and our models of the two memory macros. Every
-  run starts from unknown state and checks, from the first clock edge in
-  reset on, that `pready_o`, `pslverr_o`, the AXI4 valids and readies,
-  `m_axis_tvalid_o` and `irq_o` are known. Three runs go in parallel: the
-  model's directed host script (every record bit for bit), the corrector
-  stream `iqc_main` up to the register check after its first coefficient
-  swap, and a reset of the production netlist that `make synth` leaves (or
-  `GATES_NETLIST`). `GATES_RECORDS=N` and `GATES_STREAM_CYCLES=N` cut the
-  two proof-size runs short, since the stream run alone takes hours.
+  `dv/gates/` on the netlist in Icarus Verilog 13, with functional models of
+  the standard cells and our models of the two memory macros.
+  `scripts/gen_cell_models.py` writes the cell models into the build folder
+  from the `function` and `ff` groups of the platform's RVT Liberty files,
+  for the cells that the netlists use, and drives every one of them alike
+  through its own and the platform's `verilog/stdcell` model for 20,000
+  steps, with unknown values on every pin but the clock. The gate runs go
+  ahead only if every output agrees. Icarus runs the generated models about
+  three times as fast. Every run starts from unknown state and checks, from
+  the first clock edge in reset on, that `pready_o`, `pslverr_o`, the AXI4
+  valids and readies, `m_axis_tvalid_o` and `irq_o` are known. Three runs
+  go in parallel: the corrector stream `iqc_gates`, the model's directed
+  host script (every record bit for bit), and a reset of the production
+  netlist that `make synth` leaves (or `GATES_NETLIST`).
+  `GATES_STREAM_CYCLES=N` and `GATES_RECORDS=N` cut the two proof-size runs
+  short.
+- `iqc_gates` is written by `dv/gates/gen_gates_stream.py` from the
+  corrector model. It reaches the first coefficient swap as early as the
+  corrector allows: one 2^14-frame window of all 16 channels from the
+  start, the solver guard of the model, the swap at the next chirp marker,
+  64 frames of corrected output and a register check, 275,133 cycles in
+  all. On the way it has the refused WLOG write, the sequence error, the
+  ignored chirp marker off channel 0, the long sink stall and the rejected
+  channels of the start of `iqc_main`.
 - `make pnr` lays out each unit with the OpenROAD flow (see Layout per unit
   below), runs `make gates` and checks the flow's reports. It is not part of
   CI.
