@@ -218,17 +218,26 @@ Each line is a check that is not met or not built, with its reason.
   below the unit that `make pnr` does not have.
 - The unit layouts do not time reset recovery and removal, because the SDC
   cuts timing from `rst_ni`, which in the top comes from the synchronizer.
-- `make gates` has not run to its end. The corrector stream has to pass
-  2^14 samples of each channel before the first set is solved, so its run up
-  to the check after the first swap is 341,305 cycles, about 7 hours in
-  Icarus on the 242,460-cell proof-size netlist with a core to itself. It
-  was stopped after 20,000 cycles with 19,129 output beats equal to the
-  model and none different, so no coefficient swap has been checked at gate
-  level. At proof size every RAM is built of flops and the production
-  netlist gets a reset and one register read, so the macro models have seen
-  no traffic. Their Liberty files do not say what a read of the word being
-  written returns, and our models return unknown there, while the
-  register-file wrapper returns the old word. The production netlist checked
+- `make gates` has not run to its end. The `iqc_gates` run is 275,133
+  cycles, and Icarus manages 20 to 40 cycles a second on the 242,866-cell
+  proof-size netlist on the shared machine, so it takes two to four hours.
+  Most of that time goes to the flops, which see every clock edge (about
+  17 ms a cycle with the design idle). The first run of the current bench
+  passed the cell model check, the host script run (59 of 59 records,
+  21,556 cycles) and the production reset, and had compared 29,624 stream
+  beats, none different, after 30,000 cycles when this was written, so no
+  coefficient swap has been checked at gate level yet. At proof size every
+  RAM is built of flops and the production netlist gets a reset and one
+  register read, so the macro models have seen no traffic. Their Liberty
+  files do not say what a read of the word being written returns, and our
+  models return unknown there, while the register-file wrapper returns the
+  old word. The only register-file macro at production size, the Z file of
+  `hk_chol_chains`, has no assertion that a word is never read in the cycle
+  it is written. The one-port model also drives unknown read data after a
+  write, where the wrapper keeps the last word read, which the steering
+  banks of `hk_spec` see on table writes. In `top`, a copy of the wrappers
+  that corrupts both cases saw no read of a word being written and still
+  passed after 4,096 steering table writes. The production netlist checked
   was synthesized before the last change to `hk_chol_subst`, whose cycle
   behaviour is the same.
 - The `make synth` figures are from commit 04827c9. The RTL changes after
