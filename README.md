@@ -104,16 +104,30 @@ of the cores and a test run takes one.
   the OpenROAD flow.
 - `make gates` synthesizes the proof-size top with the same flow and
   configuration (`HK_DEFINES="-D HK_PROOF_SIZE"`) and runs the testbench of
-  `dv/gates/` on the netlist in Icarus Verilog 13, with the platform's
-  `verilog/stdcell` models and our models of the two memory macros. Every
-  run starts from unknown state and checks, from the first clock edge in
-  reset on, that `pready_o`, `pslverr_o`, the AXI4 valids and readies,
-  `m_axis_tvalid_o` and `irq_o` are known. Three runs go in parallel: the
-  model's directed host script (every record bit for bit), the corrector
-  stream `iqc_main` up to the register check after its first coefficient
-  swap, and a reset of the production netlist that `make synth` leaves (or
-  `GATES_NETLIST`). `GATES_RECORDS=N` and `GATES_STREAM_CYCLES=N` cut the
-  two proof-size runs short, since the stream run alone takes hours.
+  `dv/gates/` on the netlist in Icarus Verilog 13, with functional models of
+  the standard cells and our models of the two memory macros.
+  `scripts/gen_cell_models.py` writes the cell models into the build folder
+  from the `function` and `ff` groups of the platform's RVT Liberty files,
+  for the cells that the netlists use, and drives every one of them alike
+  through its own and the platform's `verilog/stdcell` model for 20,000
+  steps, with unknown values on every pin but the clock. The gate runs go
+  ahead only if every output agrees. Icarus runs the generated models about
+  three times as fast. Every run starts from unknown state and checks, from
+  the first clock edge in reset on, that `pready_o`, `pslverr_o`, the AXI4
+  valids and readies, `m_axis_tvalid_o` and `irq_o` are known. Three runs
+  go in parallel: the corrector stream `iqc_gates`, the model's directed
+  host script (every record bit for bit), and a reset of the production
+  netlist that `make synth` leaves (or `GATES_NETLIST`).
+  `GATES_STREAM_CYCLES=N` and `GATES_RECORDS=N` cut the two proof-size runs
+  short.
+- `iqc_gates` is written by `dv/gates/gen_gates_stream.py` from the
+  corrector model. It reaches the first coefficient swap as early as the
+  corrector allows: one 2^14-frame window of all 16 channels from the
+  start, the solver guard of the model, the swap at the next chirp marker,
+  64 frames of corrected output and a register check, 275,133 cycles in
+  all. On the way it has the refused WLOG write, the sequence error, the
+  ignored chirp marker off channel 0, the long sink stall and the rejected
+  channels of the start of `iqc_main`.
 - `make pnr` lays out each unit with the OpenROAD flow (see Layout per unit
   below), runs `make gates` and checks the flow's reports. It is not part of
   CI.
@@ -235,17 +249,26 @@ Each line is a check that is not met or not built, with its reason.
   runs two at a time.
 - The unit layouts do not time reset recovery and removal, because the SDC
   cuts timing from `rst_ni`, which in the top comes from the synchronizer.
-- `make gates` has not run to its end. The corrector stream has to pass
-  2^14 samples of each channel before the first set is solved, so its run up
-  to the check after the first swap is 341,305 cycles, about 7 hours in
-  Icarus on the 242,460-cell proof-size netlist with a core to itself. It
-  was stopped after 20,000 cycles with 19,129 output beats equal to the
-  model and none different, so no coefficient swap has been checked at gate
-  level. At proof size every RAM is built of flops and the production
-  netlist gets a reset and one register read, so the macro models have seen
-  no traffic. Their Liberty files do not say what a read of the word being
-  written returns, and our models return unknown there, while the
-  register-file wrapper returns the old word. The production netlist checked
+- `make gates` has not run to its end. The `iqc_gates` run is 275,133
+  cycles, and Icarus manages 20 to 40 cycles a second on the 242,866-cell
+  proof-size netlist on the shared machine, so it takes two to four hours.
+  Most of that time goes to the flops, which see every clock edge (about
+  17 ms a cycle with the design idle). The first run of the current bench
+  passed the cell model check, the host script run (59 of 59 records,
+  21,556 cycles) and the production reset, and had compared 29,624 stream
+  beats, none different, after 30,000 cycles when this was written, so no
+  coefficient swap has been checked at gate level yet. At proof size every
+  RAM is built of flops and the production netlist gets a reset and one
+  register read, so the macro models have seen no traffic. Their Liberty
+  files do not say what a read of the word being written returns, and our
+  models return unknown there, while the register-file wrapper returns the
+  old word. The only register-file macro at production size, the Z file of
+  `hk_chol_chains`, has no assertion that a word is never read in the cycle
+  it is written. The one-port model also drives unknown read data after a
+  write, where the wrapper keeps the last word read, which the steering
+  banks of `hk_spec` see on table writes. In `top`, a copy of the wrappers
+  that corrupts both cases saw no read of a word being written and still
+  passed after 4,096 steering table writes. The production netlist checked
   was synthesized before the last change to `hk_chol_subst`, whose cycle
   behaviour is the same.
 - The `make synth` figures are from commit 04827c9. It has not been run
