@@ -253,10 +253,12 @@ Each line is a check that is not met or not built, with its reason.
   cycles, and Icarus manages 20 to 40 cycles a second on the 242,866-cell
   proof-size netlist on the shared machine, so it takes two to four hours.
   Most of that time goes to the flops, which see every clock edge (about
-  17 ms a cycle with the design idle). The first run of the current bench
-  passed the cell model check, the host script run (59 of 59 records,
-  21,556 cycles) and the production reset, and had compared 29,624 stream
-  beats, none different, after 30,000 cycles when this was written, so no
+  17 ms a cycle with the design idle). The first run of the current bench,
+  on a proof-size netlist of commit 5ad9eac (before the register write and
+  corrector event timing moved one cycle earlier), passed the cell model
+  check, the host script run (59 of 59 records, 21,556 cycles) and the
+  production reset, and had compared 158,319 stream beats, none different,
+  after 160,000 cycles when it was stopped with the session, so no
   coefficient swap has been checked at gate level yet. At proof size every
   RAM is built of flops and the production netlist gets a reset and one
   register read, so the macro models have seen no traffic. Their Liberty
