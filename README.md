@@ -258,7 +258,7 @@ Each line is a check that is not met or not built, with its reason.
   corrector event timing moved one cycle earlier), passed the cell model
   check, the host script run (59 of 59 records, 21,556 cycles) and the
   production reset, and had compared 158,319 stream beats, none different,
-  after 160,000 cycles when it was stopped with the session, so no
+  after 160,000 cycles, where the run was stopped, so no
   coefficient swap has been checked at gate level yet. At proof size every
   RAM is built of flops and the production netlist gets a reset and one
   register read, so the macro models have seen no traffic. Their Liberty
