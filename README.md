@@ -150,7 +150,7 @@ of the cores and a test run takes one.
 | records bit-exact, proof-size netlist in Icarus from unknown state | all | 59 of 59, the whole directed host script with a reset in it, 21,556 cycles | `make gates` |
 | control outputs known after reset from unknown state, proof-size and production netlists | known | from `rst_n` falling, before the first clock edge, on every later cycle of each run | `make gates` |
 | time of `make lint elab test`, clean clone, 8 cores | 10 minutes | 17.7 minutes, with the pip installs and the vectors, before the top-level tests shared their builds | `.ci/run` |
-| time of the whole CI command, clean clone, 8 cores | 30 minutes | 27.2 minutes, before the top-level tests shared their builds | `.ci/run` |
+| time of the whole CI command, clean clone, 8 cores | 30 minutes | 27.2 minutes, before the top-level tests shared their builds; 32.5 minutes after, with two unit layouts using 7 of the cores alongside (not timed on a quiet machine since) | `.ci/run` |
 
 The precision study uses a loading factor of 0.01. With less loading the
 bit-exact model still meets 95 %, with 499 of 500 hits and a worst power
