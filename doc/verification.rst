@@ -1150,9 +1150,9 @@ keep binds of their own, with one rule turned off as the table below says.
 So ``make test`` checks each proved property, each strengthening assertion
 except ``FlightCount`` and each neighbour rule on the traffic of the tests, at
 production size and at the proof size, through resets in mid-traffic. The
-top-level tests are ``top``, ``top_stress``, ``top_proof``, ``top_accept``,
-``top_corners``, ``iqc_top``, ``iqc_top_w18`` and ``iqc_top_corners``. A
-failing property or rule stops the test with an assertion error.
+top-level tests are the seventeen of ``dv/tb/tests.list`` whose names
+begin with ``top`` or ``iqc_top``. A failing property or rule stops the test
+with an assertion error.
 
 .. list-table::
    :header-rows: 1
