@@ -250,8 +250,9 @@ Each line is a check that is not met or not built, with its reason.
 - `HK_LAYOUT_CHANNELS` changes only the number of channel slices of
   `hk_iqc`. Its sample sequence check still wraps the expected channel at
   16, so a design built with two channels is a layout size, not a working
-  two-channel corrector (in simulation it flags every sample after the
-  second as out of sequence), and the gate-level stream cannot use it.
+  two-channel corrector (in simulation it flags each channel 0 sample after
+  the first as out of sequence and completes no window), and the gate-level
+  stream cannot use it.
 - The unit layouts do not time reset recovery and removal, because the SDC
   cuts timing from `rst_ni`, which in the top comes from the synchronizer.
 - `make gates` has not run to its end. The `iqc_gates` run is 275,133
