@@ -166,7 +166,14 @@ def run_one(row, work):
         ["bash", "scripts/run_test.sh", row["test"], str(target / "build")],
         cwd=target / "src", capture_output=True, text=True, timeout=1800)
     log = result.stdout + result.stderr
+    # Only the log is kept: thirty builds of the top-level bench would take
+    # several gigabytes of disk.
+    (target / "run.log").write_text(log)
+    shutil.rmtree(target / "src", ignore_errors=True)
+    shutil.rmtree(target / "build", ignore_errors=True)
     if "FAIL (build)" in log:
+        tail = "\n".join(log.splitlines()[-12:])
+        print(f"mutant {row['id']} build failed:\n{tail}", flush=True)
         return row, "does not build"
     return row, "killed" if result.returncode != 0 else "survived"
 
