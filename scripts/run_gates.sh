@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Gate-level tests in Icarus: run_gates.sh BUILD_DIR [PRODUCTION_NETLIST]
+# GATES_RUNS picks runs out of proof_requests, proof_stream and production.
 set -uo pipefail
 root="$(cd "$(dirname "$0")/.." && pwd)"
 build="$(mkdir -p "$1" && cd "$1" && pwd)"
@@ -10,6 +11,14 @@ cd "$root"
 export TMPDIR=/tmp
 passed=0
 failed=0
+runs=" ${GATES_RUNS:-proof_requests proof_stream production} "
+for name in $runs; do
+  case "$name" in
+    proof_requests | proof_stream | production) ;;
+    *) echo "run_gates: unknown run $name in GATES_RUNS"; echo "0 passed, 1 failed"; exit 1 ;;
+  esac
+done
+wanted() { [[ "$runs" == *" $1 "* ]]; }
 
 fail() {
   echo "RESULT gates_$1 FAIL ($2)"
@@ -46,7 +55,9 @@ flow_var() {
 }
 proof="$(flow_var RESULTS_DIR)/1_2_yosys.v"
 start=$SECONDS
-if nice -n 10 "${flow[@]}" synth >"$work/synth_proof.log" 2>&1; then
+if ! wanted proof_requests && ! wanted proof_stream; then
+  proof=""
+elif nice -n 10 "${flow[@]}" synth >"$work/synth_proof.log" 2>&1; then
   count="$(sed -n '/=== design hierarchy ===/,$p' "$(flow_var REPORTS_DIR)/synth_stat.txt" |
     awk '$3 == "cells" {print $1; exit}')"
   echo "GATES synthesis at proof size: $((SECONDS - start)) s, ${count:-unknown} cells"
@@ -116,8 +127,8 @@ compile() {
   fi
 }
 
-compile proof "$proof" "-D HK_PROOF_SIZE"
-compile production "$production" ""
+[ -n "$proof" ] && compile proof "$proof" "-D HK_PROOF_SIZE"
+wanted production && compile production "$production" ""
 
 # RUNS
 # simulate RUN BUILD PLUSARGS... starts one run in the background.
@@ -138,24 +149,26 @@ simulate() {
 
 # The whole directed host script and the whole corrector stream iqc_gates,
 # unless GATES_RECORDS or GATES_STREAM_CYCLES cut them short.
-if ! python3 dv/gates/gen_gates_stream.py --out "$build/vectors/gates" >"$work/stream.log" 2>&1; then
-  cat "$work/stream.log"
-  fail stream_vectors "corrector stream generation failed"
+if wanted proof_stream; then
+  if ! python3 dv/gates/gen_gates_stream.py --out "$build/vectors/gates" >"$work/stream.log" 2>&1; then
+    cat "$work/stream.log"
+    fail stream_vectors "corrector stream generation failed"
+  fi
+  simulate proof_stream proof +stream_dir="$build/vectors/gates" +stream=iqc_gates \
+    +checkpoints=0 +stream_cycles="${GATES_STREAM_CYCLES:-0}" +watchdog=2000000
 fi
-simulate proof_stream proof +stream_dir="$build/vectors/gates" +stream=iqc_gates \
-  +checkpoints=0 +stream_cycles="${GATES_STREAM_CYCLES:-0}" +watchdog=2000000
-simulate proof_requests proof +vectors="$build/vectors/model_proof" +script=host_directed \
-  +records="${GATES_RECORDS:-0}" +watchdog=2000000
-simulate production production +idle=32
+wanted proof_requests && simulate proof_requests proof +vectors="$build/vectors/model_proof" \
+  +script=host_directed +records="${GATES_RECORDS:-0}" +watchdog=2000000
+wanted production && simulate production production +idle=32
 wait
 
 # RESULTS
 # A run passes when it ends with TEST PASSED and prints every GATES line
 # that its plusargs call for.
-for name in proof_requests proof_stream production; do
+for name in $runs; do
   log="$work/$name.log"
-  if [ ! -f "${run_build[$name]}" ]; then
-    fail "$name" "no build of ${run_build[$name]}"
+  if [ ! -f "${run_build[$name]:-}" ]; then
+    fail "$name" "no build of ${run_build[$name]:-the $name netlist}"
     continue
   fi
   if [ ! -f "$work/$name.time" ]; then

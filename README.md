@@ -119,7 +119,9 @@ of the cores and a test run takes one.
   host script (every record bit for bit), and a reset of the production
   netlist that `make synth` leaves (or `GATES_NETLIST`).
   `GATES_STREAM_CYCLES=N` and `GATES_RECORDS=N` cut the two proof-size runs
-  short.
+  short, and `GATES_RUNS` picks some of the runs `proof_requests`,
+  `proof_stream` and `production` (the proof-size synthesis is skipped when
+  neither proof-size run is picked).
 - `iqc_gates` is written by `dv/gates/gen_gates_stream.py` from the
   corrector model. It reaches the first coefficient swap as early as the
   corrector allows: one 2^14-frame window of all 16 channels from the
