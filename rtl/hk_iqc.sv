@@ -42,6 +42,17 @@ module hk_iqc
   localparam logic signed [ACCUM_W-1:0] ROUND_HALF = ACCUM_W'(1) << (HK_COEF_FRAC - 1);
   localparam logic [HK_SAMPLE_W-1:0] SAMPLE_MAX = {1'b0, {(HK_SAMPLE_W - 1) {1'b1}}};
   localparam logic [HK_SAMPLE_W-1:0] SAMPLE_MIN = {1'b1, {(HK_SAMPLE_W - 1) {1'b0}}};
+  localparam int unsigned CHANNEL_CODES = 2 ** HK_CHAN_W;
+  localparam logic [HK_CHAN_W-1:0] LAST_CHANNEL = HK_CHAN_W'(HK_CHANNELS - 1);
+  // bit c set for a built channel c
+  localparam logic [CHANNEL_CODES-1:0] CHANNEL_MASK = {CHANNEL_CODES{1'b1}} >> (CHANNEL_CODES -
+      HK_CHANNELS);
+
+  // The moment store has no forwarding, so a channel must come back no sooner
+  // than two samples later.
+  if (HK_CHANNELS < 2 || HK_CHANNELS > CHANNEL_CODES) begin : g_channel_check
+    $error("hk_iqc: the channel count must be 2 to %0d", CHANNEL_CODES);
+  end
 
   // clamp to the 16-bit sample range
   function automatic logic [HK_SAMPLE_W-1:0] saturate(input logic signed [SCALED_W-1:0] value);
@@ -90,9 +101,13 @@ module hk_iqc
   // ---------------------------------------------------------------------------
   logic                 seq_synced_q;
   logic [HK_CHAN_W-1:0] seq_expect_q;
+  logic                 seq_wrap;
   logic                 seq_error;
 
   assign seq_error = ingest_valid_q && seq_synced_q && ingest_channel_q != seq_expect_q;
+
+  // A channel past the built ones also wraps, so it is never expected.
+  assign seq_wrap  = ingest_channel_q >= LAST_CHANNEL;
 
   // first sample sets the reference, every sample resynchronizes
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -101,7 +116,7 @@ module hk_iqc
       seq_expect_q <= '0;
     end else if (ingest_valid_q) begin
       seq_synced_q <= 1'b1;
-      seq_expect_q <= ingest_channel_q + 1'b1;
+      seq_expect_q <= seq_wrap ? '0 : ingest_channel_q + 1'b1;
     end
   end
 
@@ -223,9 +238,10 @@ module hk_iqc
   logic signed [HK_COEF_W-1:0] offset_c_iq_q;
   logic signed [HK_COEF_W-1:0] offset_c_qq_q;
 
+  // a channel past the built ones passes through
   always_comb begin
     lookup = active_d[ingest_channel_q];
-    if (!cfg_i.correct_en) begin
+    if (!cfg_i.correct_en || !CHANNEL_MASK[ingest_channel_q]) begin
       lookup = HK_COEF_IDENTITY;
     end
   end
@@ -372,7 +388,7 @@ module hk_iqc
 
   assign reject_o  = reject_q;
   assign pending_o = pending_q;
-  assign coef_o    = active_q[coef_sel_i];
+  assign coef_o    = CHANNEL_MASK[coef_sel_i] ? active_q[coef_sel_i] : HK_COEF_IDENTITY;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -382,6 +398,10 @@ module hk_iqc
   logic swap_allowed;
 
   assign swap_allowed = ingest_valid_q && ingest_chirp_q && ingest_channel_q == '0;
+
+  // expected and solved channels are built ones
+  `HK_PROVE(ExpectedChannelBuilt, CHANNEL_MASK[seq_expect_q])
+  `HK_ASSERT(SolveChannelBuilt, solve_valid_i |-> CHANNEL_MASK[solve_i.chan])
 
   // stream handshake and fixed latency
   `HK_ASSERT(StreamHold, !out_free |=> m_axis_tvalid_o && $stable({out_data_q, out_user_q}))
