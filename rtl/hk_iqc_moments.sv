@@ -25,6 +25,11 @@ module hk_iqc_moments
   localparam int unsigned PRODUCT_W = 2 * HK_SAMPLE_W;
   localparam int unsigned SUMS_W = $bits(iqc_sums_t);
   localparam logic [HK_CHAN_W-1:0] LAST_CHANNEL = HK_CHAN_W'(HK_CHANNELS - 1);
+  localparam int unsigned STORE_AW = $clog2(HK_CHANNELS);
+  localparam int unsigned CHANNEL_CODES = 2 ** HK_CHAN_W;
+  // bit c set for a built channel c
+  localparam logic [CHANNEL_CODES-1:0] CHANNEL_MASK = {CHANNEL_CODES{1'b1}} >> (CHANNEL_CODES -
+      HK_CHANNELS);
 
   // ---------------------------------------------------------------------------
   // WINDOW CONTROL
@@ -172,9 +177,9 @@ module hk_iqc_moments
   end
 
   // Samples of a window arrive in channel order, so a channel comes back at
-  // the earliest 16 samples later and the store needs no forwarding. A
-  // repeated channel is a sequence error, and the window restarts with a first
-  // frame that does not read the store.
+  // the earliest HK_CHANNELS samples later, at least two, and the store needs
+  // no forwarding. A repeated channel is a sequence error, and the window
+  // restarts with a first frame that does not read the store.
   always_comb begin
     sums_old = accum_first_q ? '0 : iqc_sums_t'(store_rdata);
     sums_new.s_i = sums_old.s_i + HK_SUM_W'(accum_i_q);
@@ -193,10 +198,10 @@ module hk_iqc_moments
   ) u_store (
       .clk_i  (clk_i),
       .re_i   (store_read),
-      .raddr_i(square_channel_q),
+      .raddr_i(square_channel_q[STORE_AW-1:0]),
       .rdata_o(store_rdata),
       .we_i   (store_write),
-      .waddr_i(accum_channel_q),
+      .waddr_i(accum_channel_q[STORE_AW-1:0]),
       .wdata_i(sums_new),
       .wmask_i({SUMS_W{1'b1}})
   );
@@ -236,6 +241,8 @@ module hk_iqc_moments
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
+  `HK_ASSERT(SampleChannelBuilt, sample_take |-> CHANNEL_MASK[sample_channel_i])
+  `HK_ASSERT(SolveReadBuilt, solve_busy_i |-> CHANNEL_MASK[solve_chan_i])
   `HK_ASSERT(StoreNoHazard, store_read && store_write |-> square_channel_q != accum_channel_q)
   `HK_ASSERT(
       WlogLegal,
