@@ -5,15 +5,16 @@ module tb_iqc;
   timeunit 1ns; timeprecision 100ps;
 
   localparam int Channels = HK_CHANNELS;
+  localparam int ChannelCodes = 2 ** HK_CHAN_W;  // channel field values, built or not
   localparam longint WatchdogCycles = 4_000_000;
   localparam int MaxReported = 20;
 
   typedef struct {
-    bit       valid;
-    bit [3:0] channel;
-    shortint  x_i;
-    shortint  x_q;
-    bit       chirp;
+    bit                 valid;
+    bit [HK_CHAN_W-1:0] channel;
+    shortint            x_i;
+    shortint            x_q;
+    bit                 chirp;
   } sample_t;
 
   typedef struct {
@@ -99,7 +100,7 @@ module tb_iqc;
   int extreme_pct = 6;
   bit align_done = 1'b0;  // finish a solve only with a chirp sample in the input register
   bit hold_reset = 1'b1;
-  bit [3:0] next_channel = '0;
+  bit [HK_CHAN_W-1:0] next_channel = '0;
   iqc_cfg_t settings = '{correct_en: 1'b0, estimate_en: 1'b0, wlog: 5'd14};
 
   longint cycle = 0;
@@ -156,6 +157,12 @@ module tb_iqc;
     return coef;
   endfunction
 
+  // the channel expected after a given one, 0 after the last or past it
+  function automatic bit [HK_CHAN_W-1:0] following(int channel);
+    if (channel >= Channels - 1) return '0;
+    return HK_CHAN_W'(channel + 1);
+  endfunction
+
   // y_I = sat16(x_I - dc_I), y_Q = sat16(floor((c_iq*dI + c_qq*dQ + 2^13) / 2^14))
   function automatic bit [31:0] corrected(iqc_coef_t coef, shortint x_i, shortint x_q, bit enabled);
     longint d_i;
@@ -184,7 +191,7 @@ module tb_iqc;
   // Fixed solutions of the stand-in solver, four kinds of set in turn.
   function automatic iqc_solution_t fixed_solution(int set, int channel);
     iqc_solution_t solution;
-    solution.chan   = 4'(channel);
+    solution.chan   = HK_CHAN_W'(channel);
     solution.reason = REJ_NONE;
     case (set % 4)
       0: begin
@@ -226,34 +233,34 @@ module tb_iqc;
   // ---------------------------------------------------------------------------
   // MODEL STATE
   // ---------------------------------------------------------------------------
-  sample_t             model_ingest;
-  beat_t               model_offset;
-  beat_t               model_product;
-  beat_t               model_out;
-  bit                  model_synced;
-  bit            [3:0] model_expect;
-  iqc_coef_t           model_active                                           [Channels];
-  iqc_coef_t           model_pend                                             [Channels];
-  bit                  model_pend_mask                                        [Channels];
-  bit                  model_pending;
-  iqc_reject_e         model_reject                                           [Channels];
-  bit                  model_window;
-  int                  model_window_wlog;
-  longint              model_frames;
-  longint              model_sums                                             [Channels] [5];
-  longint              expect_buffer                                          [Channels] [5];
-  int                  expect_wlog;
-  longint              expect_start_cycle;
-  iqc_evt_t            expect_evt;
+  sample_t model_ingest;
+  beat_t model_offset;
+  beat_t model_product;
+  beat_t model_out;
+  bit model_synced;
+  bit [HK_CHAN_W-1:0] model_expect;
+  iqc_coef_t model_active[Channels];
+  iqc_coef_t model_pend[Channels];
+  bit model_pend_mask[Channels];
+  bit model_pending;
+  iqc_reject_e model_reject[Channels];
+  bit model_window;
+  int model_window_wlog;
+  longint model_frames;
+  longint model_sums[Channels][5];
+  longint expect_buffer[Channels][5];
+  int expect_wlog;
+  longint expect_start_cycle;
+  iqc_evt_t expect_evt;
 
   // stand-in solver
-  solver_state_e       solver_state;
-  int                  solver_timer;
-  int                  solver_index;
-  bit                  solver_reading;  // channel select driven in this cycle
-  int                  solver_sets;
-  iqc_solution_t       solver_reply                                           [Channels];
-  int                  solver_order                                           [Channels];
+  solver_state_e solver_state;
+  int solver_timer;
+  int solver_index;
+  bit solver_reading;  // channel select driven in this cycle
+  int solver_sets;
+  iqc_solution_t solver_reply[Channels];
+  int solver_order[Channels];
 
   function automatic void model_reset();
     model_ingest       = '{default: 0};
@@ -272,6 +279,12 @@ module tb_iqc;
       model_reject[channel]    = REJ_NONE;
     end
     solver_state = SOLVER_IDLE;
+  endfunction
+
+  // a channel past the built ones always has the identity set
+  function automatic iqc_coef_t model_coef(int channel);
+    if (channel >= Channels) return identity();
+    return model_active[channel];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -347,7 +360,7 @@ module tb_iqc;
     solve_valid_i  = 1'b0;
     solve_done_i   = 1'b0;
     solve_i        = iqc_solution_t'($bits(iqc_solution_t)'({$urandom(), $urandom(), $urandom()}));
-    solve_chan_i   = 4'($urandom_range(0, Channels - 1));
+    solve_chan_i   = HK_CHAN_W'($urandom_range(0, Channels - 1));
     case (solver_state)
       SOLVER_IDLE: begin
         solve_busy_i = 1'b0;
@@ -370,7 +383,7 @@ module tb_iqc;
       end
       SOLVER_READ: begin
         solve_busy_i   = 1'b1;
-        solve_chan_i   = 4'(solver_index);
+        solve_chan_i   = HK_CHAN_W'(solver_index);
         solver_reading = 1'b1;
       end
       SOLVER_REPLY: begin
@@ -454,7 +467,7 @@ module tb_iqc;
       channel = int'(model_ingest.channel);
       seq_error = model_synced && model_ingest.channel != model_expect;
       model_synced = 1'b1;
-      model_expect = model_ingest.channel + 4'd1;
+      model_expect = following(channel);
       evt_next.seq_error = seq_error;
       if (seq_error) seq_errors++;
       marker = model_ingest.chirp && channel == 0;
@@ -470,7 +483,7 @@ module tb_iqc;
       end
       offset_next.valid = 1'b1;
       offset_next.data =
-          corrected(model_active[channel], model_ingest.x_i, model_ingest.x_q, cfg_i.correct_en);
+          corrected(model_coef(channel), model_ingest.x_i, model_ingest.x_q, cfg_i.correct_en);
       offset_next.user = {marker, model_ingest.channel};
 
       if (cfg_i.estimate_en) begin
@@ -542,6 +555,8 @@ module tb_iqc;
   // ONE CLOCK CYCLE
   // ---------------------------------------------------------------------------
   task automatic step(sample_t sample);
+    iqc_coef_t expected_coef;
+
     @(negedge clk_i);
     check_registered();
 
@@ -555,7 +570,7 @@ module tb_iqc;
     adc_q_i = sample.x_q;
     adc_chirp_i = sample.chirp;
     m_axis_tready_i = ($urandom_range(0, 99) < ready_pct);
-    coef_sel_i = 4'($urandom_range(0, Channels - 1));
+    coef_sel_i = HK_CHAN_W'($urandom_range(0, ChannelCodes - 1));
     if (rst_ni) begin
       solver_drive();
     end else begin
@@ -567,10 +582,9 @@ module tb_iqc;
 
     #1;
     checks++;
-    if (coef_o !== model_active[coef_sel_i]) begin
-      fail($sformatf(
-           "coef_o of channel %0d is %h, expected %h", coef_sel_i, coef_o, model_active[coef_sel_i]
-           ));
+    expected_coef = model_coef(int'(coef_sel_i));
+    if (coef_o !== expected_coef) begin
+      fail($sformatf("coef_o of channel %0d is %h, not %h", coef_sel_i, coef_o, expected_coef));
     end
     if (rst_ni) solver_read();
 
@@ -600,11 +614,11 @@ module tb_iqc;
   function automatic sample_t make_sample(int channel, bit chirp);
     sample_t sample;
     sample.valid = 1'b1;
-    sample.channel = 4'(channel);
+    sample.channel = HK_CHAN_W'(channel);
     sample.x_i = random_value();
     sample.x_q = random_value();
     sample.chirp = chirp;
-    next_channel = 4'(channel + 1);
+    next_channel = following(channel);
     return sample;
   endfunction
 
@@ -615,7 +629,7 @@ module tb_iqc;
     sample = '{default: 0};
     if ($urandom_range(0, 99) >= gap_pct) begin
       channel = int'(next_channel);
-      if ($urandom_range(0, 99) < disorder_pct) channel = $urandom_range(0, Channels - 1);
+      if ($urandom_range(0, 99) < disorder_pct) channel = $urandom_range(0, ChannelCodes - 1);
       sample = make_sample(channel, $urandom_range(0, 99) < chirp_pct);
       if (align_done && solver_state == SOLVER_DONE && channel == 0) sample.chirp = 1'b1;
     end
@@ -633,6 +647,12 @@ module tb_iqc;
   task automatic drive(int channel, bit chirp);
     step(make_sample(channel, chirp));
   endtask
+
+  // Scenario channels are those of the 16-channel build, taken modulo the
+  // channel count, so a smaller build runs some of the broken windows in order.
+  function automatic int wrapped(int channel);
+    return channel % Channels;
+  endfunction
 
   // in-order samples until the next channel is the one asked for
   task automatic run_to_channel(int channel);
@@ -674,6 +694,11 @@ module tb_iqc;
   // SCENARIO
   // ---------------------------------------------------------------------------
   initial begin
+    int errors_before;
+    int errors_expected;
+    int windows_before;
+    int swaps_before;
+
     model_reset();
     solver_sets = 0;
 
@@ -702,17 +727,17 @@ module tb_iqc;
     ready_pct = 85;
     settings.estimate_en = 1'b1;
     run_cycles(1600);
-    run_to_channel(5);
-    drive(7, 1'b0);
+    run_to_channel(wrapped(5));
+    drive(wrapped(7), 1'b0);
     run_cycles(800);
-    run_to_channel(9);
-    drive(9, 1'b0);
-    drive(9, 1'b0);
+    run_to_channel(wrapped(9));
+    drive(wrapped(9), 1'b0);
+    drive(wrapped(9), 1'b0);
     run_cycles(800);
-    run_to_channel(6);
+    run_to_channel(wrapped(6));
     drive(0, 1'b0);
     run_cycles(500);
-    run_to_channel(3);
+    run_to_channel(wrapped(3));
     settings.estimate_en = 1'b0;
     idle_cycles(5);
     settings.estimate_en = 1'b1;
@@ -722,11 +747,11 @@ module tb_iqc;
 
     // stray markers on other channels, then a marked channel 0 swaps set 0
     idle_cycles(40);
-    run_to_channel(4);
-    drive(4, 1'b1);
-    drive(5, 1'b1);
-    run_to_channel(15);
-    drive(15, 1'b1);
+    run_to_channel(wrapped(4));
+    drive(wrapped(4), 1'b1);
+    drive(wrapped(5), 1'b1);
+    run_to_channel(Channels - 1);
+    drive(Channels - 1, 1'b1);
     drive(0, 1'b1);
     run_cycles(3000);
 
@@ -769,6 +794,34 @@ module tb_iqc;
     apply_reset(2);
     drive(0, 1'b1);
     run_cycles(3000);
+
+    // in-order frames raise no sequence error and complete windows and swaps
+    gap_pct = 5;
+    chirp_pct = 1;
+    errors_before = seq_errors;
+    windows_before = windows_checked;
+    swaps_before = swaps;
+    while (windows_checked < windows_before + 2 || swaps < swaps_before + 2) random_cycle();
+    require(seq_errors == errors_before, "sequence error in an in-order stream");
+
+    // a skipped last channel, a skipped channel 0 and a channel past the built ones
+    errors_expected = seq_errors + 2;
+    run_to_channel(Channels - 1);
+    drive(0, 1'b0);
+    run_to_channel(0);
+    drive(1, 1'b0);
+    if (Channels < ChannelCodes) begin
+      run_to_channel(1);
+      drive(ChannelCodes - 1, 1'b0);
+      errors_expected++;
+    end
+    run_cycles(100);
+    require(seq_errors == errors_expected, "skipped channels not flagged once each");
+
+    // the next window after the errors is complete
+    windows_before = windows_checked;
+    while (windows_checked == windows_before) random_cycle();
+    require(seq_errors == errors_expected, "sequence error after resynchronizing");
     require(windows_checked >= 7, "fewer than seven windows checked");
     require(swaps >= 3, "fewer than three swaps");
     require(overruns >= 1, "no overrun");

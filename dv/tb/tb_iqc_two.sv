@@ -1,0 +1,5 @@
+module tb_iqc_two;
+
+  tb_iqc u_tb ();
+
+endmodule
