@@ -478,11 +478,19 @@ Ingest and correction
 ~~~~~~~~~~~~~~~~~~~~~
 
 Samples arrive one per cycle at most, channel by channel in the order 0 to
-15, with gaps allowed. The first sample after reset sets the expected
-channel. A sample whose channel is not the expected one sets the sticky
-sequence error, counts it, and the ingest resynchronizes to the received
-channel. The chirp marker is taken only on a channel 0 sample and is ignored
-on any other.
+``HK_CHANNELS - 1``, with gaps allowed. The first sample after reset sets the
+expected channel. After a sample the next channel is expected, and after the
+last channel it is channel 0. A sample whose channel is not the expected one
+sets the sticky sequence error, counts it, and the ingest resynchronizes to
+the received channel. The chirp marker is taken only on a channel 0 sample
+and is ignored on any other.
+
+A layout build of ``hk_iqc`` with fewer channels (``HK_LAYOUT_CHANNELS``, 2
+to 16) can receive a channel index at or above ``HK_CHANNELS``. Such an
+index is never expected, so it is a sequence error unless it is the first
+sample after reset, and channel 0 is expected after it. Its sample is
+corrected with the reset coefficients and never enters a window, and
+``coef_o`` shows the reset coefficients for it.
 
 The corrector has four register stages counting the input register. A sample
 on the ADC ports in cycle t is offered on the stream in cycle t+4. With the
@@ -515,7 +523,7 @@ While estimation is enabled the corrector sums, per channel, ``xI``, ``xQ``,
 ``xI^2``, ``xQ^2`` and ``xI*xQ`` of the raw samples as exact integers over a
 window of ``N = 2^W`` frames, W from 14 to 18. A window starts at a channel
 0 sample and captures W from its register at that moment. It ends with the
-channel 15 sample of its last frame. Its sums and W then move to the solver
+last channel's sample of its last frame. Its sums and W then move to the solver
 buffer, and the next window starts at the next channel 0 sample.
 
 A sequence error discards the window in progress for every channel, and a

@@ -222,6 +222,10 @@ use the model's files.
    * - ``iqc``
      - corrector pipeline cycle by cycle, discards, windows broken by
        sequence errors, swaps and overrun
+   * - ``iqc_two``
+     - the ``iqc`` bench built with ``HK_LAYOUT_CHANNELS=2``, where in-order
+       frames raise no sequence error, windows complete and sets swap, and a
+       skipped or unbuilt channel is flagged
    * - ``model``
      - self-test of the model against SoftFloat and exact checks
    * - ``top``, ``top_stress``, ``top_proof``
@@ -816,7 +820,8 @@ must follow when the registers are renamed.
        swapped event bits leave in the cycle that changes the sets
        (``SolvedEvent``, ``RejectedEvent``, ``OverrunEvent``, ``SwapEvent``).
        The solver side is free. The unit's ``ActiveSetOnlyAtChirp`` is
-       included.
+       included, and so is ``ExpectedChannelBuilt``, which cannot fail at
+       the 16 channels of the proof size.
      - smtbmc yices
      - unbounded, k-induction depth 3
      - 67 s
@@ -1164,7 +1169,7 @@ with an assertion error.
      - ``cfma``, ``chol``, ``chol_proof``, ``cov_lanes``, top-level tests
      - as proved
    * - ``fv_iqc_check``
-     - ``iqc``, top-level tests
+     - ``iqc``, ``iqc_two``, top-level tests
      - models every channel and checks ``coef_o`` for whichever channel the
        host selects, where the proof watches one free channel held on
        ``coef_sel_i``
