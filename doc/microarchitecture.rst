@@ -118,7 +118,9 @@ cycle on. At production size that period ends with the last issue, and at
 proof size with ``P_S - C`` idle cycles.
 ``lane_left_o`` is loaded with ``HK_LANE_WORK`` in the cycle after
 ``lane_start_i``, falls by one each cycle and is zero when idle. It reaches
-zero in the cycle after ``lanes_release_o``.
+zero in the cycle after ``lanes_release_o``. Its width ``HK_COUNT_W`` holds
+the larger of ``HK_LANE_WORK`` and ``HK_FETCH_LEAD`` (12 bits at production
+size, 9 at proof size).
 
 Covariance store access
 -----------------------

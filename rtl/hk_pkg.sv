@@ -86,7 +86,10 @@ package hk_pkg;
       HK_FB_CYCLES + HK_CHOL_CYCLES + HK_SUB_CYCLES + HK_SPEC_CYCLES + HK_WRITE_CYCLES;
   localparam int unsigned HK_LATENCY_TARGET = 4600;
   localparam int unsigned HK_PERIOD_TARGET = 4800;
-  localparam int unsigned HK_COUNT_W = 13;
+  // lane work countdown, also compared with the fetch lead
+  localparam int unsigned HK_COUNT_MAX =
+      (HK_LANE_WORK > HK_FETCH_LEAD) ? HK_LANE_WORK : HK_FETCH_LEAD;
+  localparam int unsigned HK_COUNT_W = $clog2(HK_COUNT_MAX + 1);
 
   // ---------------------------------------------------------------------------
   // FIELD WIDTHS
@@ -133,6 +136,36 @@ package hk_pkg;
   localparam int unsigned HK_COEF_FRAC = 14;
   localparam int unsigned HK_IQC_LAT = 4;
   localparam int unsigned HK_AXIS_USER_W = 5;
+
+  // ---------------------------------------------------------------------------
+  // SIZE CHECKS
+  // ---------------------------------------------------------------------------
+  // A package cannot hold a generate check, so the rules that every unit
+  // relies on are tested by a constant function. A broken rule stops the
+  // elaboration of any design that imports the package.
+  function automatic bit hk_sizes_ok();
+    bit ok;
+    ok = 1'b1;
+    // the averaging scales by 1/M as a power of two
+    if ((HK_SUB_LEN & (HK_SUB_LEN - 1)) != 0) begin
+      $error("hk_pkg: HK_SUB_LEN %0d is not a power of two", HK_SUB_LEN);
+      ok = 1'b0;
+    end
+    // TAB_ADDR has a fixed 12-bit index
+    if (HK_STEER_WORDS > 2 ** HK_TAB_ADDR_W) begin
+      $error("hk_pkg: %0d steering words do not fit the %0d-bit table index", HK_STEER_WORDS,
+             HK_TAB_ADDR_W);
+      ok = 1'b0;
+    end
+    // channel numbers, the coefficient select and the reject words hold 16
+    if (HK_CHANNELS > 2 ** HK_CHAN_W) begin
+      $error("hk_pkg: %0d channels do not fit the %0d-bit channel number", HK_CHANNELS, HK_CHAN_W);
+      ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
+  localparam bit HK_SIZES_OK = hk_sizes_ok();
 
   // ---------------------------------------------------------------------------
   // NUMBER FORMATS
