@@ -187,8 +187,8 @@ module hk_ctl_regs
   logic tab_index_ok;
   logic tab_err;
 
-  assign tab_index_ok = (tab_sel_q == TAB_CAL) ?
-      (tab_index_q < HK_TAB_ADDR_W'(HK_ROW_LEN)) : (tab_index_q < HK_TAB_ADDR_W'(HK_STEER_WORDS));
+  assign tab_index_ok = (tab_sel_q == TAB_CAL) ? (32'(tab_index_q) < HK_ROW_LEN) :
+      (32'(tab_index_q) < HK_STEER_WORDS);
   assign tab_err = busy || !tab_index_ok || (pwrite_i && !strobes_ok);
 
   // ---------------------------------------------------------------------------
@@ -527,8 +527,9 @@ module hk_ctl_regs
              take && is_tab && !penable_i |=> !pready_o ##1 !pready_o ##1 pready_o)
   `HK_ASSERT(ResponseOnce, pready_o |-> xfer_q)
   `HK_ASSERT(TabNeverBusy, tab_o.valid |-> !busy)
-  `HK_ASSERT(TabInRange,
-             tab_o.valid && (tab_o.sel == TAB_CAL) |-> tab_o.addr < HK_TAB_ADDR_W'(HK_ROW_LEN))
+  `HK_ASSERT(TabInRange, tab_o.valid && (tab_o.sel == TAB_CAL) |-> 32'(tab_o.addr) < HK_ROW_LEN)
+  `HK_ASSERT(SteerInRange,
+             tab_o.valid && (tab_o.sel == TAB_STEER) |-> 32'(tab_o.addr) < HK_STEER_WORDS)
   `HK_ASSERT(PushNeedsRoom, push_o |-> queue_count_i < HK_QUEUE_W'(HK_QUEUE_DEPTH))
   `HK_ASSERT(FlightNoUnderflow, done_i |-> in_flight_q != '0 || pop_i)
   `HK_ASSERT(FlightNoOverflow, pop_i |-> in_flight_q != '1)

@@ -298,7 +298,7 @@ module hk_spec
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   `HK_ASSERT(TableAndSteerApart, !(tab_hit && steer_rd_en_i))
-  `HK_ASSERT(TableIndexInRange, tab_hit |-> tab_i.addr < HK_TAB_ADDR_W'(HK_STEER_WORDS))
+  `HK_ASSERT(TableIndexInRange, tab_hit |-> 32'(tab_i.addr) < HK_STEER_WORDS)
   `HK_ASSERT(DenominatorsWhenIdle, den_valid_i |-> state_q == SPEC_IDLE || state_q == SPEC_COLLECT)
   `HK_ASSERT(RecordTiming, den_last_i |-> ##(HK_SPEC_CYCLES) res_valid_o)
   `HK_ASSERT(SearchEndsInTime, den_last_i |-> ##(LIST_READY) list_done)
