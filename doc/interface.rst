@@ -307,6 +307,11 @@ variance, 2 gain out of range, 3 determinant not finite and positive, and 4
 phase out of range. A write of ``WLOG`` outside 14 to 18 completes with
 PSLVERR and changes nothing in ``IQC_CTRL``.
 
+A layout build with fewer than 16 channels keeps the same fields. The
+reject fields of absent channels read as zero, and while ``IQC_COEF_SEL``
+selects an absent channel, ``IQC_CIQ``, ``IQC_CQQ`` and ``IQC_DC`` read as
+zero.
+
 Interrupts
 ~~~~~~~~~~
 

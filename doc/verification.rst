@@ -213,9 +213,10 @@ use the model's files.
        denominator, clamps and resets
    * - ``spec``, ``spec_proof``
      - peak rule, ties, flat minima, edges, NaN, record timing
-   * - ``ctl``, ``ctl_proof``
+   * - ``ctl``, ``ctl_proof``, ``ctl_channels``
      - every register and access rule, push rules, ring wrap and full wait,
-       interrupts, reset between push words
+       interrupts, reset between push words, and with two channels the
+       reject fields and coefficient select of absent channels
    * - ``snap``, ``snap_proof``
      - AXI bursts and outstanding limit under backpressure and errors,
        calibration bit for bit
@@ -1173,7 +1174,7 @@ with an assertion error.
      - watches every element of every request, where the proof watches one
        free element
    * - ``fv_ctl_check``
-     - ``ctl``, ``ctl_proof``, top-level tests
+     - ``ctl``, ``ctl_proof``, ``ctl_channels``, top-level tests
      - the watched push is drawn with ``$urandom`` at reset and drawn again
        among the next pushes each time it is popped, where the proof holds
        one free push
@@ -1196,7 +1197,7 @@ with an assertion error.
      - ``top_proof`` (``dv/formal/fv_top_bind.sv``)
      - as proved, described under Whole-top proof
    * - ``fv_writer_check``
-     - ``ctl``, ``ctl_proof``, top-level tests
+     - ``ctl``, ``ctl_proof``, ``ctl_channels``, top-level tests
      - the watched record is drawn as for ``fv_ctl_check``. The write-time
        bound is checked for every record that reaches an idle writer and
        whose path stays clear (AWREADY and WREADY high whenever the matching

@@ -82,6 +82,7 @@ module hk_ctl_regs
   localparam int unsigned ALIGN_W = $clog2(HK_ROW_ALIGN);
   localparam int unsigned FLIGHT_W = 8;
   localparam int unsigned TAB_SEL_BIT = 16;
+  localparam int unsigned REJECT_FIELDS = 8;  // channels per reject word
   localparam logic [HK_WLOG_W-1:0] WLOG_RESET = HK_WLOG_W'(HK_WLOG_MIN);
 
   // interrupt status bits
@@ -194,17 +195,21 @@ module hk_ctl_regs
   // ---------------------------------------------------------------------------
   // READ MUX AND ACCESS RULES
   // ---------------------------------------------------------------------------
-  logic [31:0] reject_word[2];
+  logic      [1:0][31:0] reject_word;
+  logic                  coef_sel_ok;
+  iqc_coef_t             coef_shown;
 
+  // channel c in word c/8 from bit 4*(c%8), absent channels read zero
   always_comb begin
-    for (int unsigned word_index = 0; word_index < 2; word_index++) begin
-      reject_word[word_index] = '0;
-      for (int unsigned channel = 0; channel < HK_CHANNELS / 2; channel++) begin
-        reject_word[word_index][4*channel+:4] =
-            4'(iqc_reject_i[word_index*(HK_CHANNELS/2)+channel]);
-      end
+    reject_word = '0;
+    for (int unsigned channel = 0; channel < HK_CHANNELS; channel++) begin
+      reject_word[channel/REJECT_FIELDS][4*(channel%REJECT_FIELDS)+:4] = 4'(iqc_reject_i[channel]);
     end
   end
+
+  // a select of an absent channel reads zero
+  assign coef_sel_ok = 32'(coef_sel_q) < HK_CHANNELS;
+  assign coef_shown  = coef_sel_ok ? iqc_coef_i : '0;
 
   always_comb begin
     mapped    = 1'b1;
@@ -259,15 +264,15 @@ module hk_ctl_regs
       end
       REG_IQC_COEF_SEL: read_data = 32'(coef_sel_q);
       REG_IQC_CIQ: begin
-        read_data = {{(32 - HK_COEF_W) {iqc_coef_i.c_iq[HK_COEF_W-1]}}, iqc_coef_i.c_iq};
+        read_data = {{(32 - HK_COEF_W) {coef_shown.c_iq[HK_COEF_W-1]}}, coef_shown.c_iq};
         read_only = 1'b1;
       end
       REG_IQC_CQQ: begin
-        read_data = {{(32 - HK_COEF_W) {iqc_coef_i.c_qq[HK_COEF_W-1]}}, iqc_coef_i.c_qq};
+        read_data = {{(32 - HK_COEF_W) {coef_shown.c_qq[HK_COEF_W-1]}}, coef_shown.c_qq};
         read_only = 1'b1;
       end
       REG_IQC_DC: begin
-        read_data = {iqc_coef_i.dc_q, iqc_coef_i.dc_i};
+        read_data = {coef_shown.dc_q, coef_shown.dc_i};
         read_only = 1'b1;
       end
       REG_IQC_DISCARDS: begin
@@ -512,7 +517,7 @@ module hk_ctl_regs
   assign ring_base_o    = {ring_base_q, RING_BASE_LSB'(0)};
   assign ring_log_o     = ring_log_q;
   assign ring_rd_o      = ring_rd_q;
-  assign iqc_coef_sel_o = coef_sel_q;
+  assign iqc_coef_sel_o = coef_sel_ok ? coef_sel_q : '0;
   assign iqc_cfg_o      = '{correct_en: correct_en_q, estimate_en: estimate_en_q, wlog: wlog_q};
 
   // ---------------------------------------------------------------------------
@@ -530,6 +535,7 @@ module hk_ctl_regs
   `HK_ASSERT(TabInRange, tab_o.valid && (tab_o.sel == TAB_CAL) |-> 32'(tab_o.addr) < HK_ROW_LEN)
   `HK_ASSERT(SteerInRange,
              tab_o.valid && (tab_o.sel == TAB_STEER) |-> 32'(tab_o.addr) < HK_STEER_WORDS)
+  `HK_ASSERT(CoefSelectInRange, 32'(iqc_coef_sel_o) < HK_CHANNELS)
   `HK_ASSERT(PushNeedsRoom, push_o |-> queue_count_i < HK_QUEUE_W'(HK_QUEUE_DEPTH))
   `HK_ASSERT(FlightNoUnderflow, done_i |-> in_flight_q != '0 || pop_i)
   `HK_ASSERT(FlightNoOverflow, pop_i |-> in_flight_q != '1)

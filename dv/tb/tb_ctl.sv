@@ -301,6 +301,11 @@ module tb_ctl;
   logic                            measure_write;
   int unsigned                     write_cycles_max;
 
+  // the coefficient select names a channel of this build
+  function automatic logic coef_present();
+    return 32'(m_coef_sel) < HK_CHANNELS;
+  endfunction
+
   // register value as the interface document defines it
   function automatic logic [31:0] model_read(input logic [11:0] addr, output logic mapped,
                                              output logic read_only);
@@ -345,22 +350,24 @@ module tb_ctl;
         read_only = 1'b1;
       end
       RegIqcReject0, RegIqcReject1: begin
-        for (int unsigned channel = 0; channel < 8; channel++) begin
-          value[4*channel+:4] = 4'(iqc_reject_i[channel+((addr==RegIqcReject1)?8 : 0)]);
+        // fields of absent channels read zero
+        for (int unsigned field = 0; field < 8; field++) begin
+          automatic int unsigned channel = field + ((addr == RegIqcReject1) ? 8 : 0);
+          if (channel < HK_CHANNELS) value[4*field+:4] = 4'(iqc_reject_i[channel]);
         end
         read_only = 1'b1;
       end
       RegIqcCoefSel: value = 32'(m_coef_sel);
       RegIqcCiq: begin
-        value = 32'(signed'(iqc_coef_i.c_iq));
+        if (coef_present()) value = 32'(signed'(iqc_coef_i.c_iq));
         read_only = 1'b1;
       end
       RegIqcCqq: begin
-        value = 32'(signed'(iqc_coef_i.c_qq));
+        if (coef_present()) value = 32'(signed'(iqc_coef_i.c_qq));
         read_only = 1'b1;
       end
       RegIqcDc: begin
-        value = {iqc_coef_i.dc_q, iqc_coef_i.dc_i};
+        if (coef_present()) value = {iqc_coef_i.dc_q, iqc_coef_i.dc_i};
         read_only = 1'b1;
       end
       RegIqcDiscards: begin
@@ -469,7 +476,8 @@ module tb_ctl;
       // corrector configuration follows the registers
       check(
           iqc_cfg_o.correct_en == m_correct_en && iqc_cfg_o.estimate_en == m_estimate_en &&
-            iqc_cfg_o.wlog == m_wlog && iqc_coef_sel_o == m_coef_sel,
+            iqc_cfg_o.wlog == m_wlog &&
+            iqc_coef_sel_o == (coef_present() ? m_coef_sel : '0),
           "corrector configuration");
 
       // credits: taken by the covariance, returned at WLAST
@@ -1074,6 +1082,44 @@ module tb_ctl;
     write_reg(RegIqcCoefSel, 32'h0);
   endtask
 
+  // Directed words of the interface document's field rule, channel c in
+  // word c/8 from bit 4*(c%8) with absent channels zero, so a two-channel
+  // build checks the packing as well.
+  task automatic reject_fields();
+    #1;
+    for (int unsigned channel = 0; channel < HK_CHANNELS; channel++) begin
+      iqc_reject_i[channel] = iqc_reject_e'((channel + channel / 8) % 4 + 1);
+    end
+    @(posedge clk_i);
+    if (HK_CHANNELS == 16) begin
+      expect_reg(RegIqcReject0, 32'h4321_4321);
+      expect_reg(RegIqcReject1, 32'h1432_1432);
+    end else if (HK_CHANNELS == 2) begin
+      expect_reg(RegIqcReject0, 32'h0000_0021);
+      expect_reg(RegIqcReject1, 32'h0000_0000);
+    end else begin
+      check(1'b0, $sformatf("no directed reject words for %0d channels", HK_CHANNELS));
+    end
+  endtask
+
+  // the last channel reads its coefficients, an absent one reads zero
+  task automatic coefficient_select();
+    #1;
+    iqc_coef_i = '{c_iq: 18'h2_0001, c_qq: 18'h1_2345, dc_i: 16'h8001, dc_q: 16'h7ffe};
+    write_reg(RegIqcCoefSel, 32'(HK_CHANNELS - 1));
+    expect_reg(RegIqcCiq, 32'hfffe_0001);
+    expect_reg(RegIqcCqq, 32'h0001_2345);
+    expect_reg(RegIqcDc, 32'h7ffe_8001);
+    for (int unsigned select = HK_CHANNELS; select < 16; select++) begin
+      write_reg(RegIqcCoefSel, 32'(select));
+      expect_reg(RegIqcCoefSel, 32'(select));
+      expect_reg(RegIqcCiq, 32'h0);
+      expect_reg(RegIqcCqq, 32'h0);
+      expect_reg(RegIqcDc, 32'h0);
+    end
+    write_reg(RegIqcCoefSel, 32'h0);
+  endtask
+
   task automatic corrector_registers();
     // sign extension and packing of the corrector inputs
     for (int unsigned trial = 0; trial < 6; trial++) begin
@@ -1093,6 +1139,8 @@ module tb_ctl;
         if (AllRegs[index] >= RegIqcCtrl) read_reg(AllRegs[index], rdata);
       end
     end
+    reject_fields();
+    coefficient_select();
     // counters and their interrupt bits
     event_percent = 30;
     idle(300);
