@@ -38,7 +38,7 @@ module hk_chol_factor
   localparam int unsigned E = HK_ELEMS;
   localparam int unsigned LANE_BITS = $clog2(L);
   localparam int unsigned SLOT_W = HK_SLOT_W;
-  localparam int unsigned LAST_SLOT = HK_ELEMS_PER_LANE - 1;
+  localparam int unsigned SLOTS = HK_ELEMS_PER_LANE;
   localparam int unsigned ELEM_W = SLOT_W + LANE_BITS;  // element index {slot, lane}
   localparam int unsigned IDX_W = HK_IDX_W;
   localparam int unsigned COL = HK_CHOL_COL_CYCLES;
@@ -120,8 +120,8 @@ module hk_chol_factor
   localparam int unsigned DRAIN = BULK_READ + 1;
   localparam int unsigned BULK_LEFT_W = $clog2(BULK_SLOTS + 1);
 
-  if ((1 << LANE_BITS) != L) begin : g_lanes_check
-    $error("hk_chol_factor: the lane count must be a power of two");
+  if (L < 2 || (1 << LANE_BITS) != L) begin : g_lanes_check
+    $error("hk_chol_factor: the lane count must be a power of two of at least two, %0d given", L);
   end
   if (COL != PIVOT_UPDATE_ISSUE + HK_LANE_STAGES - PIVOT_TAKE) begin : g_column_check
     $error("hk_chol_factor: HK_CHOL_COL_CYCLES does not match the pivot loop");
@@ -623,7 +623,7 @@ module hk_chol_factor
                          {sweep_slot_q, LANE_BITS'(unsigned'(lane))} < ELEM_W'(E)
                }
                ))
-    `HK_ASSERT(ReadSlotInRange, store_o[lane].rd_en |-> store_o[lane].rd_slot <= SLOT_W'(LAST_SLOT))
+    `HK_ASSERT(ReadSlotInRange, store_o[lane].rd_en |-> 32'(store_o[lane].rd_slot) < SLOTS)
     `HK_ASSERT(
         UpdateOnOwnBank,
         result_update[lane] |-> result_index[lane][LANE_BITS-1:0] == LANE_BITS'(unsigned'(lane)))

@@ -39,12 +39,20 @@ module hk_cov
   localparam int unsigned DRAIN_CYCLES = HK_LANE_STAGES + 1;
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES);
 
+  // the bank of an element is taken from the low bits of its index
+  if (HK_LANES < 2) begin : g_lanes_check
+    $error("hk_cov: %0d lanes given, the covariance banks need at least two", HK_LANES);
+  end
   if (HK_COV_CYCLES != HK_COV_ISSUE + DRAIN_CYCLES + 1) begin : g_length_check
     $error("hk_cov: phase length differs from HK_COV_CYCLES");
   end
   // store read, operand register, lane stages and write-back
   if (PERIOD < HK_LANE_STAGES + 3) begin : g_loop_check
     $error("hk_cov: issue period shorter than the accumulation loop");
+  end
+  // the period count is compared with the slot count in its own width
+  if (SLOTS >= 2 ** PERIOD_W) begin : g_slot_check
+    $error("hk_cov: %0d slots do not fit the %0d-bit period count", SLOTS, PERIOD_W);
   end
 
   // ---------------------------------------------------------------------------
@@ -400,12 +408,10 @@ module hk_cov
     `HK_ASSERT(AccumReadAlone, acc_read |-> !chol_store_i[lane].rd_en)
     // the read of an addend never meets the write-back of its previous value
     `HK_ASSERT(AccumReadAfterWrite,
-               acc_read && period_d < PERIOD_W'(SLOTS) && acc_we[lane] |->
+               acc_read && 32'(period_d) < SLOTS && acc_we[lane] |->
                    HK_SLOT_W'(lane_res_i[lane].dest) != acc_read_slot)
-    `HK_ASSERT(CholReadSlot,
-               chol_store_i[lane].rd_en |-> chol_store_i[lane].rd_slot < HK_SLOT_W'(SLOTS))
-    `HK_ASSERT(CholWriteSlot,
-               chol_store_i[lane].wr_en |-> chol_store_i[lane].wr_slot < HK_SLOT_W'(SLOTS))
+    `HK_ASSERT(CholReadSlot, chol_store_i[lane].rd_en |-> 32'(chol_store_i[lane].rd_slot) < SLOTS)
+    `HK_ASSERT(CholWriteSlot, chol_store_i[lane].wr_en |-> 32'(chol_store_i[lane].wr_slot) < SLOTS)
   end
 
   `HK_COVER(CovStartOnRelease, start && state_q == COV_HANDOVER)

@@ -59,6 +59,9 @@ module hk_cov_fb
   if (FB_LEN != HK_FB_CYCLES) begin : g_length_check
     $error("hk_cov_fb: pass length %0d differs from HK_FB_CYCLES", FB_LEN);
   end
+  if (HK_LANES < 2) begin : g_lanes_check
+    $error("hk_cov_fb: %0d lanes given, the covariance banks need at least two", HK_LANES);
+  end
   if (HK_LANES != 2 ** BANK_W || M % 4 != 0 || ELEM_W != HK_SLOT_W + BANK_W) begin : g_size_check
     $error("hk_cov_fb: element index must split into slot and bank, M a multiple of four");
   end

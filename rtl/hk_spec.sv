@@ -42,6 +42,10 @@ module hk_spec
   localparam int unsigned RECORD = POWER_FIRST + HK_PEAKS;
   localparam int unsigned CNT_W = $clog2(RECORD + 1);
 
+  // the bank of a table word is taken from the index bits above its address
+  if (HK_LANES < 2) begin : g_lanes_check
+    $error("hk_spec: %0d lanes given, the steering banks need at least two", HK_LANES);
+  end
   if (HK_STEER_DEPTH != 2 ** HK_STEER_AW || HK_LANES != 2 ** BANK_W ||
       HK_STEER_WORDS != HK_LANES * HK_STEER_DEPTH) begin : g_table_check
     $error("hk_spec: steering banks must split the word index into bank and address");

@@ -29,6 +29,10 @@ module hk_spec_peaks
   localparam int unsigned DONE_COUNT = PAIRS + 3;
   localparam int unsigned CNT_W = $clog2(DONE_COUNT + 1);
 
+  // the lane bank of a pair is taken from the pair bits above its entry
+  if (HK_LANES < 2) begin : g_lanes_check
+    $error("hk_spec_peaks: %0d lanes given, the denominator banks need at least two", HK_LANES);
+  end
   if (A % 2 != 0) begin : g_size_check
     $error("hk_spec_peaks: the angle count must be even");
   end
