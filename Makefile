@@ -15,10 +15,17 @@ export CORES THREADS
 all: lint elab test
 
 # LINT
+# Every design that make pnr lays out is linted too, at its own layout size.
+define LINT_LAYOUT
+verilator --lint-only -Wall $(subst -D ,-D,$(PNR_DEFINES_$(1))) rtl/lint_waivers.vlt -f $(RTL_F) --top-module $(1)
+
+endef
+
 lint:
 	$(PYTHON) scripts/gen_regs.py --check
 	verilator --lint-only -Wall rtl/lint_waivers.vlt -f $(RTL_F) --top-module $(TOP)
 	verilator --lint-only -Wall -DHK_PROOF_SIZE rtl/lint_waivers.vlt -f $(RTL_F) --top-module $(TOP)
+	$(foreach design,$(PNR_DESIGNS),$(call LINT_LAYOUT,$(design)))
 	slang --error-limit=50 -Weverything -Wno-unused -Wno-missing-top --top $(TOP) -f $(RTL_F)
 	slang --error-limit=50 -Weverything -Wno-unused -Wno-missing-top --top $(TOP) -DHK_PROOF_SIZE -f $(RTL_F)
 
