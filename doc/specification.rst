@@ -47,7 +47,25 @@ chains per lane.
      - 16
      - 16
 
-The proof size is selected with the define ``HK_PROOF_SIZE``.
+The proof size is selected with the define ``HK_PROOF_SIZE``. For the layout
+of one unit alone, the defines ``HK_LAYOUT_LANES``, ``HK_LAYOUT_CHANNELS``,
+``HK_LAYOUT_SUB_LEN`` and ``HK_LAYOUT_ANGLES`` set ``L``, ``M`` and ``A``
+of the production size and ``HK_CHANNELS`` of either size. Every size must
+keep the rules below, and lint, elaboration and synthesis stop with a
+message where one is broken:
+
+- ``M`` is a power of two of at least 4. The averaging scales by ``1/M``
+  as a power of two.
+- ``A * M`` is at most 4,096, the reach of the 12-bit ``TAB_ADDR`` index.
+- ``HK_CHANNELS`` is at most 16, the reach of the 4-bit channel number.
+- ``L`` is a power of two and at least 2 in ``hk_cov``, ``hk_chol`` and
+  ``hk_spec``, whose banks are selected by lane bits. ``hk_cfma`` alone
+  also builds with one lane.
+
+The units also check their own schedules, so not every size that keeps
+these rules builds. ``hk_chol_factor`` refuses ``M = 4`` with eight lanes,
+for example. Only the production and proof sizes are simulated, except
+for the register block, which ``ctl_channels`` also runs with two channels.
 
 Conventions
 -----------
