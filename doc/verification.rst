@@ -592,8 +592,8 @@ Mutants
 old text, new text and the test that must catch it. The lines were drawn by a
 fixed-seed shuffle of the candidate lines, and each fault is picked from a
 fixed list of operators. ``make mutants`` applies every row to a copy and runs
-its test. Rows that do not build are moved to ``removed.tsv`` with the reason,
-and later draws only add rows. A surviving row is either proved equivalent
+its test. Rows that do not build, or whose line is gone from the RTL, are
+moved to ``removed.tsv`` with the reason, and later draws only add rows. A surviving row is either proved equivalent
 with eqy (``equivalent.tsv``) or waived with its reason (``waivers.tsv``, at
 most two).
 
