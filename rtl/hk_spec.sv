@@ -42,6 +42,10 @@ module hk_spec
   localparam int unsigned RECORD = POWER_FIRST + HK_PEAKS;
   localparam int unsigned CNT_W = $clog2(RECORD + 1);
 
+  // the bank of a table word is taken from the index bits above its address
+  if (HK_LANES < 2) begin : g_lanes_check
+    $error("hk_spec: %0d lanes given, the steering banks need at least two", HK_LANES);
+  end
   if (HK_STEER_DEPTH != 2 ** HK_STEER_AW || HK_LANES != 2 ** BANK_W ||
       HK_STEER_WORDS != HK_LANES * HK_STEER_DEPTH) begin : g_table_check
     $error("hk_spec: steering banks must split the word index into bank and address");
@@ -298,7 +302,7 @@ module hk_spec
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   `HK_ASSERT(TableAndSteerApart, !(tab_hit && steer_rd_en_i))
-  `HK_ASSERT(TableIndexInRange, tab_hit |-> tab_i.addr < HK_TAB_ADDR_W'(HK_STEER_WORDS))
+  `HK_ASSERT(TableIndexInRange, tab_hit |-> 32'(tab_i.addr) < HK_STEER_WORDS)
   `HK_ASSERT(DenominatorsWhenIdle, den_valid_i |-> state_q == SPEC_IDLE || state_q == SPEC_COLLECT)
   `HK_ASSERT(RecordTiming, den_last_i |-> ##(HK_SPEC_CYCLES) res_valid_o)
   `HK_ASSERT(SearchEndsInTime, den_last_i |-> ##(LIST_READY) list_done)
