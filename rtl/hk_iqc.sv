@@ -43,6 +43,7 @@ module hk_iqc
   localparam logic [HK_SAMPLE_W-1:0] SAMPLE_MAX = {1'b0, {(HK_SAMPLE_W - 1) {1'b1}}};
   localparam logic [HK_SAMPLE_W-1:0] SAMPLE_MIN = {1'b1, {(HK_SAMPLE_W - 1) {1'b0}}};
   localparam int unsigned CHANNEL_CODES = 2 ** HK_CHAN_W;
+  localparam int unsigned CHANNEL_INDEX_W = $clog2(HK_CHANNELS);
   localparam logic [HK_CHAN_W-1:0] LAST_CHANNEL = HK_CHAN_W'(HK_CHANNELS - 1);
   // bit c set for a built channel c
   localparam logic [CHANNEL_CODES-1:0] CHANNEL_MASK = {CHANNEL_CODES{1'b1}} >> (CHANNEL_CODES -
@@ -123,15 +124,19 @@ module hk_iqc
   // ---------------------------------------------------------------------------
   // SOLUTION COLLECTION
   // ---------------------------------------------------------------------------
-  iqc_coef_t   [HK_CHANNELS-1:0] collect_coef_q;
-  iqc_coef_t   [HK_CHANNELS-1:0] collect_coef_d;
-  iqc_reject_e [HK_CHANNELS-1:0] collect_reason_q;
-  iqc_reject_e [HK_CHANNELS-1:0] collect_reason_d;
-  logic        [HK_CHANNELS-1:0] collect_seen_q;
-  logic        [HK_CHANNELS-1:0] collect_seen_d;
-  logic        [HK_CHANNELS-1:0] collect_accept;
-  logic                          collect_rejected;
-  logic                          collect_rejected_q;
+  iqc_coef_t   [    HK_CHANNELS-1:0] collect_coef_q;
+  iqc_coef_t   [    HK_CHANNELS-1:0] collect_coef_d;
+  iqc_reject_e [    HK_CHANNELS-1:0] collect_reason_q;
+  iqc_reject_e [    HK_CHANNELS-1:0] collect_reason_d;
+  logic        [    HK_CHANNELS-1:0] collect_seen_q;
+  logic        [    HK_CHANNELS-1:0] collect_seen_d;
+  logic        [    HK_CHANNELS-1:0] collect_accept;
+  logic                              collect_rejected;
+  logic        [CHANNEL_INDEX_W-1:0] solve_channel;
+  logic                              collect_rejected_q;
+
+  // the solver reports built channels only
+  assign solve_channel = solve_i.chan[CHANNEL_INDEX_W-1:0];
 
   // A channel the solver did not report is treated as not accepted.
   always_comb begin
@@ -139,9 +144,9 @@ module hk_iqc
     collect_reason_d = collect_reason_q;
     collect_seen_d   = collect_seen_q;
     if (solve_valid_i) begin
-      collect_coef_d[solve_i.chan]   = solve_i.coef;
-      collect_reason_d[solve_i.chan] = solve_i.reason;
-      collect_seen_d[solve_i.chan]   = 1'b1;
+      collect_coef_d[solve_channel]   = solve_i.coef;
+      collect_reason_d[solve_channel] = solve_i.reason;
+      collect_seen_d[solve_channel]   = 1'b1;
     end
     collect_rejected = 1'b0;
     for (int unsigned channel = 0; channel < HK_CHANNELS; channel++) begin
