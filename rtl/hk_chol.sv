@@ -148,6 +148,7 @@ module hk_chol
       .DEPTH(UPPER)
   ) u_factor_store (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (factor_re),
       .raddr_i(factor_raddr),
       .rdata_o(factor_rdata),

@@ -181,6 +181,7 @@ module hk_chol_chains
       .DEPTH(Z_DEPTH)
   ) u_zfile (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (z_re),
       .raddr_i(z_raddr),
       .rdata_o(z_rdata),

@@ -59,9 +59,11 @@ module hk_ctl_queue
   // ---------------------------------------------------------------------------
   hk_ram_1r1w #(
       .WIDTH(DESC_W),
-      .DEPTH(HK_QUEUE_DEPTH)
+      .DEPTH(HK_QUEUE_DEPTH),
+      .READ_WHILE_WRITE(1'b1)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (1'b1),
       .raddr_i(rd_ptr_d),
       .rdata_o(ram_rdata),

@@ -192,6 +192,7 @@ module hk_iqc_moments
       .DEPTH(HK_CHANNELS)
   ) u_store (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (store_read),
       .raddr_i(square_channel_q),
       .rdata_o(store_rdata),

@@ -2,9 +2,11 @@
 module hk_ram_1r1w #(
     parameter int unsigned WIDTH = 64,
     parameter int unsigned DEPTH = 128,
+    parameter bit READ_WHILE_WRITE = 1'b0,  // user reads the word being written and drops the data
     localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk_i,
+    input  logic             rst_ni,
     input  logic             re_i,
     input  logic [   AW-1:0] raddr_i,
     output logic [WIDTH-1:0] rdata_o,
@@ -13,6 +15,8 @@ module hk_ram_1r1w #(
     input  logic [WIDTH-1:0] wdata_i,
     input  logic [WIDTH-1:0] wmask_i
 );
+
+  `include "hk_assert.svh"
 
 `ifdef HK_SYNTH_MACROS
   if (WIDTH * DEPTH > 4096) begin : g_macro
@@ -49,6 +53,15 @@ module hk_ram_1r1w #(
     end
 
     assign rdata_o = rdata_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `HK_ASSERT(ReadInRange, re_i |-> 32'(raddr_i) < DEPTH)
+  `HK_ASSERT(WriteInRange, we_i |-> 32'(waddr_i) < DEPTH)
+  if (!READ_WHILE_WRITE) begin : g_no_read_while_write
+    `HK_ASSERT(ReadNotWritten, re_i && we_i |-> raddr_i != waddr_i)
   end
 
 endmodule
