@@ -46,8 +46,8 @@ module hk_ctl_queue
     end
   end
 
-  // The RAM returns the old word when the head slot is written in the cycle
-  // it is read, so the pushed descriptor is forwarded for that one cycle.
+  // The RAM's read of the head slot is not defined when the slot is written
+  // in the same cycle, so the pushed descriptor is forwarded for that cycle.
   always_ff @(posedge clk_i) begin
     if (push_i) begin
       bypass_desc_q <= push_desc_i;

@@ -42,7 +42,6 @@ module hk_ram_1r1w #(
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
 
-    // A read of the address written in the same cycle returns the old word.
     always_ff @(posedge clk_i) begin
       if (we_i) begin
         mem_q[waddr_i] <= (mem_q[waddr_i] & ~wmask_i) | (wdata_i & wmask_i);
@@ -52,7 +51,27 @@ module hk_ram_1r1w #(
       end
     end
 
+    // READ OF THE WORD BEING WRITTEN
+    // The flops return the old word, but the macro's read is not defined for
+    // the bits the write may change. Simulation inverts those bits instead of
+    // driving X, because Verilator turns an X into a fixed random value that
+    // can match the old word, and the inverse differs from it in every such
+    // bit in any simulator.
+`ifdef HK_FORMAL
     assign rdata_o = rdata_q;
+`elsif SYNTHESIS
+    assign rdata_o = rdata_q;
+`else
+    logic [WIDTH-1:0] undefined_q;
+
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        undefined_q <= wmask_i & {WIDTH{we_i && raddr_i == waddr_i}};
+      end
+    end
+
+    assign rdata_o = rdata_q ^ undefined_q;
+`endif
   end
 
   // ---------------------------------------------------------------------------
