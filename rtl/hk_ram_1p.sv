@@ -43,7 +43,27 @@ module hk_ram_1p #(
       end
     end
 
+    // READ DATA AFTER A WRITE
+    // The flops keep the last word read, but the macro's read data is not
+    // defined after a write. Simulation inverts the held word until the next
+    // read instead of driving X, because Verilator turns an X into a fixed
+    // random value that can match the held word, and the inverse differs
+    // from it in every bit in any simulator.
+`ifdef HK_FORMAL
     assign rdata_o = rdata_q;
+`elsif SYNTHESIS
+    assign rdata_o = rdata_q;
+`else
+    logic written_q;
+
+    always_ff @(posedge clk_i) begin
+      if (en_i) begin
+        written_q <= we_i;
+      end
+    end
+
+    assign rdata_o = rdata_q ^ {WIDTH{written_q}};
+`endif
   end
 
 endmodule
