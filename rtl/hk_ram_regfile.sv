@@ -20,9 +20,10 @@ module hk_ram_regfile #(
   // STORAGE
   // ---------------------------------------------------------------------------
   // The words are packed so that synthesis keeps them as flops instead of
-  // inferring a memory. A latch array or a register-file macro with the same
-  // ports can replace this body. A read of the word written in the same cycle
-  // returns the old word, and rdata_o holds until the next read.
+  // inferring a memory. A read of the word written in the same cycle returns
+  // the old word, and rdata_o holds until the next read. The Cholesky port of
+  // hk_cov promises the old word, so a latch array or register-file macro
+  // that replaces this body must keep both.
   logic [DEPTH-1:0][WIDTH-1:0] mem_q;
   logic [WIDTH-1:0]            rdata_q;
 
