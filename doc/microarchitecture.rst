@@ -120,6 +120,91 @@ proof size with ``P_S - C`` idle cycles.
 ``lane_start_i``, falls by one each cycle and is zero when idle. It reaches
 zero in the cycle after ``lanes_release_o``.
 
+RAM wrappers
+------------
+
+Every RAM sits behind one of three wrappers, each with one cycle of read
+latency. With ``HK_SYNTH_MACROS`` defined, as in the flow, synthesis maps an
+array of more than 4,096 bits to an ASAP7 macro and keeps smaller ones as
+flops. The register-file wrapper is flops at every size.
+
+.. list-table:: RAM wrappers
+   :header-rows: 1
+
+   * - Wrapper
+     - Ports
+     - Past 4,096 bits
+     - Read of the word being written
+     - Read data after a write
+   * - ``hk_ram_1p``
+     - one, no write mask
+     - ``fakeram7_256x32``
+     - cannot happen
+     - undefined until the next read
+   * - ``hk_ram_1r1w``
+     - one read, one write with a bit mask
+     - ``fakeregfile_128x64``
+     - undefined in the written bits
+     - the last word read
+   * - ``hk_ram_regfile``
+     - one read, one write
+     - flops
+     - the old word
+     - the last word read
+
+The Liberty files of the macros do not say what a read of the word being
+written returns, nor what the one-port macro shows after a write. Users must
+not take such data. The flops of the two macro wrappers return the old word
+and the last word read, but their simulation view inverts the undefined bits
+instead, so a user that takes them fails its test. We invert rather than
+drive X because Verilator gives an X one fixed random value, which can match
+the old word. Synthesis and the proofs read the plain flop body. The
+gate-level models in ``dv/gates/`` return unknown in both cases.
+``hk_ram_1r1w`` asserts ``ReadNotWritten`` (no read of the word being
+written) unless its user sets ``READ_WHILE_WRITE``.
+
+.. list-table:: RAM instances at production size
+   :header-rows: 1
+
+   * - Instance
+     - Wrapper
+     - Built as
+     - Read of the word being written
+   * - ``hk_spec`` steering banks
+     - ``hk_ram_1p``
+     - ``fakeram7_256x32``
+     - Table writes leave the read data undefined. ``hk_chol`` takes a
+       bank's word only in the cycle after its own read, and a host read
+       takes it only in the cycle after the host access.
+   * - ``hk_chol_chains`` z file
+     - ``hk_ram_1r1w``
+     - ``fakeregfile_128x64``
+     - never, because the write comes from the chain of the previous cycle
+       and the chain sits in the upper address bits (``ReadNotWritten``)
+   * - ``hk_chol`` factor store
+     - ``hk_ram_1r1w``
+     - flops, 120 x 32
+     - never (``ReadNotWritten``)
+   * - ``hk_iqc_moments`` sum store
+     - ``hk_ram_1r1w``
+     - flops, 16 x 218
+     - never (``ReadNotWritten``)
+   * - ``hk_ctl_queue`` queue
+     - ``hk_ram_1r1w``
+     - flops, 32 x 80
+     - A push into the slot being read as the next head is forwarded from
+       its own register and the RAM word is dropped (``READ_WHILE_WRITE``).
+   * - ``hk_cov`` banks
+     - ``hk_ram_regfile``
+     - flops, 17 x 64
+     - The accumulation and the averaging passes read slot 0 in their idle
+       cycles and drop the word. The Cholesky port returns the old word.
+   * - ``hk_spec_peaks`` denominator files
+     - ``hk_ram_regfile``
+     - flops, 8 x 32
+     - The read of pair 0 meets the write of the last denominator, which is
+       forwarded, and the word read is dropped.
+
 Covariance store access
 -----------------------
 
