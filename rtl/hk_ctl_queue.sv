@@ -46,8 +46,8 @@ module hk_ctl_queue
     end
   end
 
-  // The RAM returns the old word when the head slot is written in the cycle
-  // it is read, so the pushed descriptor is forwarded for that one cycle.
+  // The RAM's read of the head slot is not defined when the slot is written
+  // in the same cycle, so the pushed descriptor is forwarded for that cycle.
   always_ff @(posedge clk_i) begin
     if (push_i) begin
       bypass_desc_q <= push_desc_i;
@@ -59,9 +59,11 @@ module hk_ctl_queue
   // ---------------------------------------------------------------------------
   hk_ram_1r1w #(
       .WIDTH(DESC_W),
-      .DEPTH(HK_QUEUE_DEPTH)
+      .DEPTH(HK_QUEUE_DEPTH),
+      .READ_WHILE_WRITE(1'b1)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (1'b1),
       .raddr_i(rd_ptr_d),
       .rdata_o(ram_rdata),

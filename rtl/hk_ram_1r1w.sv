@@ -2,9 +2,11 @@
 module hk_ram_1r1w #(
     parameter int unsigned WIDTH = 64,
     parameter int unsigned DEPTH = 128,
+    parameter bit READ_WHILE_WRITE = 1'b0,  // user reads the word being written and drops the data
     localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk_i,
+    input  logic             rst_ni,
     input  logic             re_i,
     input  logic [   AW-1:0] raddr_i,
     output logic [WIDTH-1:0] rdata_o,
@@ -13,6 +15,8 @@ module hk_ram_1r1w #(
     input  logic [WIDTH-1:0] wdata_i,
     input  logic [WIDTH-1:0] wmask_i
 );
+
+  `include "hk_assert.svh"
 
 `ifdef HK_SYNTH_MACROS
   if (WIDTH * DEPTH > 4096) begin : g_macro
@@ -38,7 +42,6 @@ module hk_ram_1r1w #(
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
 
-    // A read of the address written in the same cycle returns the old word.
     always_ff @(posedge clk_i) begin
       if (we_i) begin
         mem_q[waddr_i] <= (mem_q[waddr_i] & ~wmask_i) | (wdata_i & wmask_i);
@@ -48,7 +51,36 @@ module hk_ram_1r1w #(
       end
     end
 
+    // READ OF THE WORD BEING WRITTEN
+    // The flops return the old word, but the macro's read is not defined for
+    // the bits the write may change. Simulation inverts those bits instead of
+    // driving X, because Verilator turns an X into a fixed random value that
+    // can match the old word, and the inverse differs from it in every such
+    // bit in any simulator.
+`ifdef HK_FORMAL
     assign rdata_o = rdata_q;
+`elsif SYNTHESIS
+    assign rdata_o = rdata_q;
+`else
+    logic [WIDTH-1:0] undefined_q;
+
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        undefined_q <= wmask_i & {WIDTH{we_i && raddr_i == waddr_i}};
+      end
+    end
+
+    assign rdata_o = rdata_q ^ undefined_q;
+`endif
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `HK_ASSERT(ReadInRange, re_i |-> 32'(raddr_i) < DEPTH)
+  `HK_ASSERT(WriteInRange, we_i |-> 32'(waddr_i) < DEPTH)
+  if (!READ_WHILE_WRITE) begin : g_no_read_while_write
+    `HK_ASSERT(ReadNotWritten, re_i && we_i |-> raddr_i != waddr_i)
   end
 
 endmodule
