@@ -65,12 +65,13 @@ if [ "$coverage" = "1" ]; then
 fi
 
 # The file built holds the build's seconds and exists only after a
-# successful build, so a run never takes an older binary.
+# successful build, so a run never takes an older binary. An elaboration
+# check of the RTL ($error) stops the build.
 if [ "$step" != "run" ]; then
   mkdir -p "$target"
   rm -f "$target/built"
   start=$SECONDS
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  if ! verilator --binary --timing --assert -Wno-fatal -Werror-USERERROR -Wno-lint -Wno-style \
       -j "$threads" -O2 --x-assign unique --x-initial unique "${cover_build[@]}" \
       -f "$list" --top-module "$top" -Mdir "$target/obj" \
       >"$target/build.log" 2>&1; then
