@@ -148,7 +148,7 @@ of the cores and a test run takes one.
 | line and branch coverage over `rtl/`, after exclusions | 90 % each | 100 % of lines (2,512) and of branches (1,022), every unit at 100 % | `make coverage` |
 | cover points of the test plan hit | all | 28 of 28, fewest hits 1 (`IqcSolveAtSwap`) | `make coverage` |
 | whole-top proof at proof size: one record per push, push order, latency bound | proved | unbounded, k-induction depth 8 | `make formal` (`top_order`) |
-| setup slack at 2,500 ps, slow corner, full design at production size | 0 ps or more | 383.8 ps after pre-placement buffering (lanes of `hk_cfma`), 607.5 ps before it with no endpoint failing, 629,795 cells | `make synth` |
+| setup slack at 2,500 ps, slow corner, full design at production size | 0 ps or more | 130.5 ps after pre-placement buffering (the covariance update of the `hk_sfu` solver), 354.0 ps before it, no endpoint failing, 633,871 cells, at commit 5dbe996 | `make synth` |
 | records bit-exact, proof-size netlist in Icarus from unknown state | all | 59 of 59, the whole directed host script with a reset in it, 21,556 cycles | `make gates` |
 | control outputs known after reset from unknown state, proof-size and production netlists | known | from `rst_n` falling, before the first clock edge, on every later cycle of each run | `make gates` |
 | time of `make lint elab test`, clean clone, 8 cores | 10 minutes | 17.7 minutes, with the pip installs and the vectors, before the top-level tests shared their builds | `.ci/run` |
@@ -215,6 +215,7 @@ PNR_DESIGNS=<design>`), wall time on a machine shared with two other runs:
 | Design | Size | Cells, synthesis (placed) | Core area | WC setup | WC hold | BC setup | BC hold | Routed nets | Router DRC | Wall time | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `hk_cfma` at 7cea4cd | 1 of 8 lanes | 30,065 (32,388) | 8,647 um^2 | 285.0 ps | 78.4 ps | 918.1 ps | 15.2 ps | 31,372 | 0 | 77 min | `make pnr PNR_DESIGNS=hk_cfma` |
+| `hk_ctl` at 5dbe996 | production | 24,135 (27,303) | 8,040 um^2 | 279.5 ps | 53.8 ps | 372.8 ps | 4.5 ps | 26,454 | 0 | 68 min | `make pnr PNR_DESIGNS=hk_ctl` |
 | `hk_iqc` at 7484e8d | 2 of 16 channels | 21,210 (24,562) | 6,742 um^2 | 22.4 ps | 59.2 ps | 255.8 ps | 5.6 ps | 23,523 | 0 | 44 min | `make pnr PNR_DESIGNS=hk_iqc` |
 | `hk_spec` at dc9b652 | production | 30,009 (31,759) | 17,325 um^2 | 404.6 ps | -11.6 ps, 1 endpoint | 897.9 ps | -2.8 ps, 49 endpoints | 30,451 | 0 | 85 min | `make pnr PNR_DESIGNS=hk_spec` |
 
@@ -229,7 +230,7 @@ margin, against a virtual port clock 350 ps late with a 20 ps margin, and
 with the present port reference and a 20 ps margin. `hk_ctl` at 7484e8d
 passed clock tree hold repair with the 10 ps margin (1,752 hold buffers)
 and was stopped in detailed routing to keep the machine's memory for the
-runs above.
+runs above; its run at 5dbe996 is in the table.
 
 ## Known issues
 
@@ -249,12 +250,15 @@ Each line is a check that is not met or not built, with its reason.
   `hk_chol_subst` and `hk_chol` at the proof size have not been laid out. A
   unit layout takes 45 to 85 minutes and 7 to 12 GB here, so this machine
   runs two at a time.
-- `HK_LAYOUT_CHANNELS` changes only the number of channel slices of
-  `hk_iqc`. Its sample sequence check still wraps the expected channel at
-  16, so a design built with two channels is a layout size, not a working
-  two-channel corrector (in simulation it flags each channel 0 sample after
-  the first as out of sequence and completes no window), and the gate-level
-  stream cannot use it.
+- `HK_LAYOUT_CHANNELS` (2 to 16, checked at elaboration) changes only the
+  number of channel slices of `hk_iqc`. A two-channel build is a working
+  corrector, which `iqc_two` tests in simulation, and `ctl_channels` tests
+  the register block at two channels. The gate-level stream is written for
+  16 channels, so the two-channel layout netlist is not simulated.
+- The layout sizes of `make pnr` are linted by `make lint`, and `hk_cov` and
+  `hk_chol` at an 8-element subarray passed their unit tests once with
+  vectors written for that size, but no test of `make test` runs at the
+  layout sizes other than `iqc_two` and `ctl_channels`.
 - The unit layouts do not time reset recovery and removal, because the SDC
   cuts timing from `rst_ni`, which in the top comes from the synchronizer.
 - `make gates` has not run to its end. The `iqc_gates` run is 275,133
@@ -281,11 +285,13 @@ Each line is a check that is not met or not built, with its reason.
   passed after 4,096 steering table writes. The production netlist checked
   was synthesized before the last change to `hk_chol_subst`, whose cycle
   behaviour is the same.
-- The `make synth` figures are from commit 04827c9. It has not been run
-  again since the lane's first stage moved to carry-save products and the
-  register writes and corrector events moved one cycle earlier, so the
-  full-design figures do not cover those changes. The unit figures of
-  `make pnr` below do.
+- The `make synth` figures are from commit 5dbe996. Later commits made the
+  corrector's channel wrap follow the built channel count, derived the
+  width of the row countdown (12 bits instead of 13 at production size),
+  gave the two-port RAM wrapper a reset port for its assertions and made
+  register reads of absent channels read zero. At production size these
+  change no behaviour, but the full design has not been synthesized again
+  since.
 - `make synth` times data pins before placement with ideal clocks and wire
   load models, so its slack does not include placement, wires or the clock
   tree, and hold is not checked there (ideal clocks show up to 49 ps of hold
