@@ -210,12 +210,15 @@ The cell counts are from the flow's synthesis of each unit alone
 commit dd481ca, those of `hk_cov` and `hk_chol` at 5ad9eac and those of their
 layout designs at 0e78b79. The layouts run so far, each figure read by
 `syn/pnr_check.py` from the flow's reports of the run (`make pnr
-PNR_DESIGNS=<design>`), wall time on a machine shared with two other runs:
+PNR_DESIGNS=<design>`), wall time on a machine of 8 cores shared with one or
+two other layouts, a synthesis and simulations (each layout ran with 3 or 4
+cores):
 
 | Design | Size | Cells, synthesis (placed) | Core area | WC setup | WC hold | BC setup | BC hold | Routed nets | Router DRC | Wall time | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `hk_cfma` at 7cea4cd | 1 of 8 lanes | 30,065 (32,388) | 8,647 um^2 | 285.0 ps | 78.4 ps | 918.1 ps | 15.2 ps | 31,372 | 0 | 77 min | `make pnr PNR_DESIGNS=hk_cfma` |
 | `hk_ctl` at 5dbe996 | production | 24,135 (27,303) | 8,040 um^2 | 279.5 ps | 53.8 ps | 372.8 ps | 4.5 ps | 26,454 | 0 | 68 min | `make pnr PNR_DESIGNS=hk_ctl` |
+| `hk_cov` at 5dbe996 | 8-element subarray | 36,135 (43,751) | 12,028 um^2 | 23.9 ps | 30.4 ps | 243.4 ps | 2.9 ps | 43,377 | 0 | 120 min | `make pnr PNR_DESIGNS=hk_cov` |
 | `hk_iqc` at 7484e8d | 2 of 16 channels | 21,210 (24,562) | 6,742 um^2 | 22.4 ps | 59.2 ps | 255.8 ps | 5.6 ps | 23,523 | 0 | 44 min | `make pnr PNR_DESIGNS=hk_iqc` |
 | `hk_spec` at dc9b652 | production | 30,009 (31,759) | 17,325 um^2 | 404.6 ps | -11.6 ps, 1 endpoint | 897.9 ps | -2.8 ps, 49 endpoints | 30,451 | 0 | 85 min | `make pnr PNR_DESIGNS=hk_spec` |
 
