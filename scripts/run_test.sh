@@ -70,8 +70,11 @@ if [ "$step" != "run" ]; then
   mkdir -p "$target"
   rm -f "$target/built"
   start=$SECONDS
+  # Functions are split at 2,000 statements, because the compiler is far
+  # slower on the top-level builds' functions of up to 20,000 lines.
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       -j "$threads" -O2 --x-assign unique --x-initial unique "${cover_build[@]}" \
+      --output-split-cfuncs 2000 \
       -f "$list" --top-module "$top" -Mdir "$target/obj" \
       >"$target/build.log" 2>&1; then
     tail -n 30 "$target/build.log"
