@@ -39,7 +39,7 @@ vectors: $(VECTOR_STAMP)
 $(VECTOR_STAMP): $(VECTOR_SOURCES)
 	rm -rf $(BUILD)/vectors
 	mkdir -p $(BUILD)/vectors
-	bash scripts/gen_vectors.sh $(BUILD)/vectors
+	JOBS=$(THREADS) bash scripts/gen_vectors.sh $(BUILD)/vectors
 	touch $@
 
 # Every test is built with coverage counters, so the run of make test also
