@@ -43,9 +43,13 @@ $(VECTOR_STAMP): $(VECTOR_SOURCES)
 	touch $@
 
 # Every test is built with coverage counters, so the run of make test also
-# gives the data that make coverage merges.
-test: vectors
-	BUILD=$(BUILD) bash scripts/run_tests.sh
+# gives the data that make coverage merges. The vectors are made while the
+# tests build, and the runs wait for them. The command goes through a
+# variable because make -n would run a recipe that names $(MAKE) itself.
+VECTORS_COMMAND = $(MAKE) --no-print-directory vectors BUILD=$(BUILD)
+
+test:
+	BUILD=$(BUILD) VECTORS_COMMAND="$(VECTORS_COMMAND)" bash scripts/run_tests.sh
 
 # COVERAGE
 coverage: vectors

@@ -65,6 +65,18 @@ tasks="$(
   while read -r name mark; do echo "${run_weight[$name]} run ${name}"; done <<< "$list"
 )"
 tasks="$(printf '%s\n' "$tasks" | sort -s -k1,1nr | awk '{print $2, $3}')"
+
+# VECTORS
+# VECTORS_COMMAND, when given, makes the vector files as the first task,
+# beside the builds, on as many cores as a build. No run starts before it
+# ends, and none starts if it fails.
+vectors_command="${VECTORS_COMMAND:-}"
+vectors_state="done"
+if [ -n "$vectors_command" ]; then
+  vectors_state="waiting"
+  rm -f "$build/results/vectors.log"
+  tasks="vectors make"$'\n'"${tasks}"
+fi
 echo "run_tests: ${#build_weight[@]} builds of ${threads} threads and $(echo "$list" | wc -l) runs of one thread, on ${budget} cores"
 
 # SCHEDULE
@@ -75,7 +87,12 @@ used=0
 wall_start=$SECONDS
 start_task() {
   local kind="$1" item="$2"
-  if [ "$kind" = "build" ]; then
+  if [ "$kind" = "vectors" ]; then
+    bash -c "$vectors_command" >"$build/results/vectors.log" 2>&1 &
+    used=$((used + threads))
+    vectors_state="running"
+    vectors_start=$SECONDS
+  elif [ "$kind" = "build" ]; then
     local first
     first="$(awk -v t="$item" '$2 == t {print $1; exit}' <<< "$pairs")"
     STEP=build THREADS="$threads" scripts/run_test.sh "$first" "$build" >/dev/null 2>&1 &
@@ -94,9 +111,13 @@ while [ -n "$tasks" ] || [ "${#running_task[@]}" -gt 0 ]; do
   while read -r kind item; do
     [ -z "$kind" ] && continue
     cost=1
-    [ "$kind" = "build" ] && cost="$threads"
+    [ "$kind" = "run" ] || cost="$threads"
     target="${target_of[$item]:-}"
-    if { [ "$kind" = "run" ] && [ -n "$target" ] && [ "${build_state[$target]}" != "done" ]; } ||
+    if [ "$kind" = "run" ] && [ "$vectors_state" = "failed" ]; then
+      echo "RESULT ${item} FAIL (no vectors)" >"$build/results/${item}.log"
+      echo 1 >"$build/results/${item}.rc"
+    elif { [ "$kind" = "run" ] && [ "$vectors_state" != "done" ]; } ||
+        { [ "$kind" = "run" ] && [ -n "$target" ] && [ "${build_state[$target]}" != "done" ]; } ||
         [ $((used + cost)) -gt "$budget" ]; then
       left+="${kind} ${item}"$'\n'
     else
@@ -105,10 +126,16 @@ while [ -n "$tasks" ] || [ "${#running_task[@]}" -gt 0 ]; do
   done <<< "$tasks"
   tasks="$left"
   [ "${#running_task[@]}" -gt 0 ] || break
-  wait -n -p finished
+  status=0
+  wait -n -p finished || status=$?
   read -r kind item <<< "${running_task[$finished]}"
   unset "running_task[$finished]"
-  if [ "$kind" = "build" ]; then
+  if [ "$kind" = "vectors" ]; then
+    used=$((used - threads))
+    vectors_state="done"
+    [ "$status" = "0" ] || vectors_state="failed"
+    vectors_seconds=$((SECONDS - vectors_start))
+  elif [ "$kind" = "build" ]; then
     used=$((used - threads))
     build_state[$item]="done"
   else
@@ -120,6 +147,13 @@ wall=$((SECONDS - wall_start))
 passed=0
 failed=0
 known=0
+if [ -n "$vectors_command" ]; then
+  cat "$build/results/vectors.log"
+  if [ "$vectors_state" != "done" ]; then
+    echo "RESULT vectors FAIL (${vectors_command})"
+    failed=$((failed + 1))
+  fi
+fi
 while read -r name mark; do
   [ -z "$name" ] && continue
   cat "$build/results/$name.log"
@@ -133,13 +167,14 @@ while read -r name mark; do
     failed=$((failed + 1))
   fi
 done <<< "$list"
+[ -n "$vectors_command" ] && printf 'time vectors %22d s\n' "${vectors_seconds:-0}"
 for target in "${!build_weight[@]}"; do
   [ -f "$build/${target}/built" ] && printf 'time build %-18s %5d s\n' "$target" "$(cat "$build/${target}/built")"
 done | sort -k4,4nr
 while read -r name mark; do
   [ -f "$build/tb_${name}/run.seconds" ] && printf 'time run   %-18s %5d s\n' "$name" "$(cat "$build/tb_${name}/run.seconds")"
 done <<< "$list"
-echo "run_tests: ${wall} s from the first build to the last run"
+echo "run_tests: ${wall} s from the first task to the last run"
 echo "known failing tests: ${known}"
 echo "${passed} passed, ${failed} failed"
 [ "$failed" = "0" ]
