@@ -312,16 +312,18 @@ Each line is a check that is not met or not built, with its reason.
   kept as a guard on a value that feeds the coefficients, tested by forcing
   its register in the `sfu` unit test and excluded from coverage as such.
 - `make lint elab test` took 17.7 minutes on a clean clone on 8 cores,
-  above the ten-minute aim, when every test had a build of its own. The
-  top-level tests of one size now share one build, so `make test` makes 18
-  Verilator builds instead of 32, and a test run takes one core instead of a
-  build's two. The command has not been timed on 8 cores since. From the
-  per-test times of that run and the times of the two shared builds, the
-  tests should take about 11.6 minutes instead of 14.4 and the command about
-  15 minutes. One chain sets that time: the production-size build (about
-  2.5 minutes) and the 553 s run of `iqc_top_w18`, after about 3 minutes of
-  lint, elaboration, pip installs and vectors. Over its first 600,000
-  cycles, the C++ built at `-O2` instead of Verilator's `-Os` ran no faster,
-  and a model of two threads ran 1.2 times as fast on two cores.
+  above the ten-minute aim, when every test had a build of its own. Since
+  then the top-level tests of one size share one build (18 Verilator builds
+  instead of 32), the builds split generated functions at 2,000 statements
+  (production-size build 105 s instead of 172 s, proof-size 72 s instead of
+  107 s, measured one at a time on a loaded machine), and the vectors are
+  made two generators at a time beside the builds. The command has not been
+  timed on a quiet machine since, and it cannot reach ten minutes as long
+  as `iqc_top_w18` runs alone for 553 s after the production-size build: its
+  2^18-frame window is 4,194,304 of its 4,242,376 cycles and cannot be
+  split. A profile of that run gives about 30 % of its time to the idle
+  lanes of `hk_cfma`, 31 % to assertion evaluation and 7 % to the
+  testbench. A model of two threads ran 1.1 times as fast in the median on
+  two cores, `-O3` 4 to 7 % slower.
 - The result writer has one record in flight at a time, so a slow write
   response delays the next record's address.
