@@ -36,10 +36,11 @@ elab:
 	yosys -q -l $(BUILD)/elab/proof.log -p "read_slang -DSYNTHESIS -DHK_PROOF_SIZE -f $(RTL_F) --top $(TOP); script scripts/elab_checks.ys"
 
 # TESTS
-# The vector files are made again only when a generator changes.
+# The vector files are made again only when a generator or a case changes.
 VECTOR_STAMP   := $(BUILD)/vectors/done.stamp
 VECTOR_SOURCES := scripts/gen_vectors.sh \
-  $(shell find dv/model dv/tb -name '*.py' -not -path '*/__pycache__/*')
+  $(shell find dv/model dv/tb -name '*.py' -not -path '*/__pycache__/*') \
+  $(wildcard dv/tests/cases/*)
 
 vectors: $(VECTOR_STAMP)
 

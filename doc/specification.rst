@@ -65,7 +65,8 @@ message where one is broken:
 The units also check their own schedules, so not every size that keeps
 these rules builds. ``hk_chol_factor`` refuses ``M = 4`` with eight lanes,
 for example. Only the production and proof sizes are simulated, except
-for the register block, which ``ctl_channels`` also runs with two channels.
+for ``hk_iqc`` and the register block, which ``iqc_two`` and
+``ctl_channels`` also run with two channels.
 
 Conventions
 -----------

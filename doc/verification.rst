@@ -773,8 +773,8 @@ strengthening, and the same module is bound into the testbenches (see Proof
 properties in simulation below). Yosys reads the sources with
 ``read_slang -DHK_FORMAL -DHK_PROOF_SIZE``, so the units' one-expression
 ``HK_PROVE`` lines are proved together with the property modules, while
-``HK_ASSERT`` stays with simulation. ``make formal`` runs ``scripts/run_formal.sh``, which starts every
-proof at once (eight jobs, work folders in the build folder), prints one line
+``HK_ASSERT`` stays with simulation. ``make formal`` runs ``scripts/run_formal.sh``, which starts as many
+proofs at once as there are cores (``FORMAL_JOBS``, work folders in the build folder), prints one line
 per proof with its engine and bound and ends with ``N passed, N failed``. A
 proof that ends undecided or with an error is counted as failed. A bounded
 proof (``mode bmc``) must state the depth it needs in a line ``# required
@@ -901,8 +901,8 @@ must follow when the registers are renamed.
      - unbounded, k-induction depth 8
      - 85 s
 
-The times are wall-clock seconds of one ``make formal`` run with all ten
-proofs in parallel on eight cores shared with other jobs (load average about
+The times are wall-clock seconds of one ``make formal`` run with eight of
+the ten proofs in parallel on eight cores shared with other jobs (load average about
 11), 3 minutes 11 seconds in all. An earlier run, before the last changes to
 the register block, corrector and Cholesky units, took 1 minute 38 seconds
 at a load average of about 9, with ``cov_timing`` the longest at 98 seconds.
@@ -1022,9 +1022,8 @@ no depth limits the bound.
 the real neighbours in place of the assumptions at each unit boundary. The
 composition above remains the explanation of where the cycles go, and its
 conditions are the conditions of the whole-top property. The whole-top
-proof adds one that the specification's Latency bound section does not
-state: the write response of a record must come in time, which we take as 64
-cycles. Without it the writer holds the next record, and with it the credit
+proof takes the write response condition of the specification's Latency
+bound section as 64 cycles from BREADY. Without it the writer holds the next record, and with it the credit
 of the request behind.
 
 Whole-top proof
@@ -1081,7 +1080,7 @@ it. The order and count properties hold without them. Since reset:
 * ARREADY comes within 64 cycles of ARVALID, and while a burst is
   outstanding an R beat comes at least every 64 cycles.
 
-The first two are the specification's, the memory limits are those of its
+The first three are the specification's, the memory limits are those of its
 64-cycle memory.
 
 The harness assumes only the protocols and the reset:

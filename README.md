@@ -81,7 +81,8 @@ tests use and how many threads build each testbench. A build takes `THREADS`
 of the cores and a test run takes one.
 
 - `make lint` runs Verilator `-Wall` and slang on the production and
-  proof-size builds, and checks the register header against the interface
+  proof-size builds, Verilator `-Wall` on every design of `make pnr` at its
+  layout size, and checks the register header against the interface
   document. Waivers and their reasons are in `rtl/lint_waivers.vlt`.
 - `make elab` reads the design into Yosys and fails on a latch, a
   combinational loop, or an undriven or multiply driven net.
@@ -313,10 +314,11 @@ Each line is a check that is not met or not built, with its reason.
   its register in the `sfu` unit test and excluded from coverage as such.
 - `make lint elab test` took 17.7 minutes on a clean clone on 8 cores,
   above the ten-minute aim, when every test had a build of its own. Since
-  then the top-level tests of one size share one build (18 Verilator builds
-  instead of 32), the builds split generated functions at 2,000 statements
-  (production-size build 105 s instead of 172 s, proof-size 72 s instead of
-  107 s, measured one at a time on a loaded machine), and the vectors are
+  then the top-level tests of one size share one build (20 Verilator builds
+  for the 34 simulated tests instead of 34), the builds split generated
+  functions at 2,000 statements (production-size build 105 s instead of
+  172 s, proof-size 72 s instead of 107 s, measured one at a time on a
+  loaded machine), and the vectors are
   made two generators at a time beside the builds. The command has not been
   timed on a quiet machine since, and it cannot reach ten minutes as long
   as `iqc_top_w18` runs alone for 553 s after the production-size build: its
