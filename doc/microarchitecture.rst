@@ -274,8 +274,8 @@ sums are in its solver buffer, and keeps the buffer stable until
 ``solve_chan_i`` in the same cycle. ``hk_sfu`` raises ``solve_busy_o`` from
 the start to ``solve_done_o``, returns each channel's outcome with a
 ``solve_valid_o`` pulse on ``solve_o``, and pulses ``solve_done_o`` once
-after all 16 channels. ``hk_iqc`` then makes the set pending. The channels
-come in order 0 to 15, and a rejected channel carries zero coefficients
+after all ``HK_CHANNELS`` channels. ``hk_iqc`` then makes the set pending.
+The channels come in order from 0 to ``HK_CHANNELS - 1``, and a rejected channel carries zero coefficients
 beside its reason and offsets. ``solve_busy_o`` rises in the cycle after
 ``solve_start_i`` and falls in the cycle after ``solve_done_o``.
 

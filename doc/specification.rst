@@ -576,7 +576,7 @@ and all integer arithmetic exact:
 11. ``dc_i = floor((S_I + 2^(W-1)) / 2^W)`` and likewise ``dc_q``.
 
 The first failing check gives the reject reason. A rejected channel keeps
-its active values. When all 16 channels are solved the set becomes pending,
+its active values. When all ``HK_CHANNELS`` channels (16) are solved the set becomes pending,
 with a mask of the accepted channels, and the last reason of every channel
 is readable. A set with every channel rejected still becomes pending with an
 empty mask, and its swap is counted. A set solved while another is pending replaces it and sets the
