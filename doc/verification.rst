@@ -544,8 +544,9 @@ Results
 ~~~~~~~
 
 The figures below are from one ``make test`` and ``make coverage`` run of
-the 35 tests of ``dv/tb/tests.list`` on fixed seeds, on a clean clone. The
-two failing tests marked ``known`` are left out of the data.
+the 35 tests of ``dv/tb/tests.list`` on fixed seeds, on a clean clone of
+commit 37bab2c, read with the exclusions of the present
+``dv/coverage/exclusions.tsv``. No test is marked ``known``.
 
 .. list-table::
    :header-rows: 1
@@ -554,8 +555,8 @@ two failing tests marked ``known`` are left out of the data.
      - Lines
      - Branches
    * - ``hk_ctl``
-     - 285 of 285
-     - 140 of 140
+     - 269 of 269
+     - 142 of 142
    * - ``hk_snap``
      - 329 of 329
      - 97 of 97
@@ -563,8 +564,8 @@ two failing tests marked ``known`` are left out of the data.
      - 381 of 381
      - 167 of 167
    * - ``hk_cfma``
-     - 177 of 177
-     - 56 of 56
+     - 189 of 189
+     - 58 of 58
    * - ``hk_chol``
      - 417 of 417
      - 156 of 156
@@ -576,17 +577,17 @@ two failing tests marked ``known`` are left out of the data.
      - 220 of 220
    * - ``hk_iqc``
      - 200 of 200
-     - 70 of 70
+     - 76 of 76
    * - shared files (``hk_pkg``, RAM wrappers, ``hk_fp_round``,
        ``hk_rst_sync``)
-     - 99 of 99
-     - 34 of 34
+     - 105 of 105
+     - 38 of 38
    * - ``rtl/`` (``hk_rsp`` has no counter)
-     - 2,512 of 2,512 (100 %)
-     - 1,022 of 1,022 (100 %)
+     - 2,514 of 2,514 (100 %)
+     - 1,036 of 1,036 (100 %)
 
 Every one of the 28 cover points of the table was hit. The fewest hits are
-one for ``IqcSolveAtSwap`` and two for ``IqcOverrun``.
+three for ``IqcSolveAtSwap`` and 13 for ``IqcOverrun``.
 
 Mutants
 -------

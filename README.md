@@ -146,8 +146,8 @@ of the cores and a test run takes one.
 | image rejection after correction, 2^16-sample windows | 45 dB | 53.6 to 63.7 dB on 16 channels, 1.528 and 30 degrees and a sweep to 35 degrees | `make test` (`iqc_top`) |
 | lane results against SoftFloat `mulAdd` where one product is zero | all match | 1,000,000 of 1,000,000 | `make test` (`cfma`) |
 | reciprocal and rsqrt correctly rounded | all | 25.3 million results, three full significand sweeps | `make test` (`sfu`) |
-| line and branch coverage over `rtl/`, after exclusions | 90 % each | 100 % of lines (2,512) and of branches (1,022), every unit at 100 % | `make coverage` |
-| cover points of the test plan hit | all | 28 of 28, fewest hits 1 (`IqcSolveAtSwap`) | `make coverage` |
+| line and branch coverage over `rtl/`, after exclusions | 90 % each | 100 % of lines (2,514) and of branches (1,036), every unit at 100 %, at commit 37bab2c | `make coverage` |
+| cover points of the test plan hit | all | 28 of 28, fewest hits 3 (`IqcSolveAtSwap`) | `make coverage` |
 | whole-top proof at proof size: one record per push, push order, latency bound | proved | unbounded, k-induction depth 8 | `make formal` (`top_order`) |
 | setup slack at 2,500 ps, slow corner, full design at production size | 0 ps or more | 130.5 ps after pre-placement buffering (the covariance update of the `hk_sfu` solver), 354.0 ps before it, no endpoint failing, 633,871 cells, at commit 5dbe996 | `make synth` |
 | records bit-exact, proof-size netlist in Icarus from unknown state | all | 59 of 59, the whole directed host script with a reset in it, 21,556 cycles | `make gates` |
