@@ -152,8 +152,8 @@ of the cores and a test run takes one.
 | setup slack at 2,500 ps, slow corner, full design at production size | 0 ps or more | 130.5 ps after pre-placement buffering (the covariance update of the `hk_sfu` solver), 354.0 ps before it, no endpoint failing, 633,871 cells, at commit 5dbe996 | `make synth` |
 | records bit-exact, proof-size netlist in Icarus from unknown state | all | 59 of 59, the whole directed host script with a reset in it, 21,556 cycles | `make gates` |
 | control outputs known after reset from unknown state, proof-size and production netlists | known | from `rst_n` falling, before the first clock edge, on every later cycle of each run | `make gates` |
-| time of `make lint elab test`, clean clone, 8 cores | 10 minutes | 17.7 minutes, with the pip installs and the vectors, before the top-level tests shared their builds | `.ci/run` |
-| time of the whole CI command, clean clone, 8 cores | 30 minutes | 27.2 minutes, before the top-level tests shared their builds; 32.5 minutes after, with two unit layouts using 7 of the cores alongside (not timed on a quiet machine since) | `.ci/run` |
+| time of `make lint elab test`, clean clone, 8 cores | 10 minutes | 17.7 minutes, with the pip installs and the vectors, before the top-level tests shared their builds; at commit 37bab2c the tests with the vectors took 13.6 minutes (815 s) with two unit layouts on 6 of the cores alongside (not timed on a quiet machine) | `.ci/run` |
+| time of the whole CI command, clean clone, 8 cores | 30 minutes | 24.2 minutes (1,449 s) at commit 37bab2c, with two unit layouts on 6 of the cores and a gate-level simulation alongside; 27.2 minutes on a quiet machine before the top-level tests shared their builds | `.ci/run` |
 
 The precision study uses a loading factor of 0.01. With less loading the
 bit-exact model still meets 95 %, with 499 of 500 hits and a worst power
