@@ -254,11 +254,14 @@ Each line is a check that is not met or not built, with its reason.
   `hk_chol_subst` and `hk_chol` at the proof size have not been laid out. A
   unit layout takes 45 to 85 minutes and 7 to 12 GB here, so this machine
   runs two at a time.
-- `HK_LAYOUT_CHANNELS` (2 to 16, checked at elaboration) changes only the
-  number of channel slices of `hk_iqc`. A two-channel build is a working
+- `HK_LAYOUT_CHANNELS` (2 to 16, checked at elaboration) sets the channel
+  count of the whole design. A two-channel build of `hk_iqc` is a working
   corrector, which `iqc_two` tests in simulation, and `ctl_channels` tests
-  the register block at two channels. The gate-level stream is written for
-  16 channels, so the two-channel layout netlist is not simulated.
+  the register block at two channels. The `hk_iqc` layout in the table is of
+  commit 7484e8d, before the channel wrap, the store address width and the
+  solution index followed the channel count, so its netlist differs from
+  the present two-channel build. The gate-level stream is written for 16
+  channels, so no two-channel netlist is simulated.
 - The layout sizes of `make pnr` are linted by `make lint`, and `hk_cov` and
   `hk_chol` at an 8-element subarray passed their unit tests once with
   vectors written for that size, but no test of `make test` runs at the
@@ -291,11 +294,11 @@ Each line is a check that is not met or not built, with its reason.
   behaviour is the same.
 - The `make synth` figures are from commit 5dbe996. Later commits made the
   corrector's channel wrap follow the built channel count, derived the
-  width of the row countdown (12 bits instead of 13 at production size),
-  gave the two-port RAM wrapper a reset port for its assertions and made
-  register reads of absent channels read zero. At production size these
-  change no behaviour, but the full design has not been synthesized again
-  since.
+  width of the lane work countdown (12 bits instead of 13 at production
+  size), gave the two-port RAM wrapper a reset port for its assertions,
+  made register reads of absent channels read zero and changed index
+  widths and compares. At production size these change no behaviour, but
+  the full design has not been synthesized again since.
 - `make synth` times data pins before placement with ideal clocks and wire
   load models, so its slack does not include placement, wires or the clock
   tree, and hold is not checked there (ideal clocks show up to 49 ps of hold
