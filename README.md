@@ -150,8 +150,8 @@ of the cores and a test run takes one.
 | cover points of the test plan hit | all | 28 of 28, fewest hits 3 (`IqcSolveAtSwap`) | `make coverage` |
 | whole-top proof at proof size: one record per push, push order, latency bound | proved | unbounded, k-induction depth 8 | `make formal` (`top_order`) |
 | setup slack at 2,500 ps, slow corner, full design at production size | 0 ps or more | 130.5 ps after pre-placement buffering (the covariance update of the `hk_sfu` solver), 354.0 ps before it, no endpoint failing, 633,871 cells, at commit 5dbe996 | `make synth` |
-| records bit-exact, proof-size netlist in Icarus from unknown state | all | 59 of 59, the whole directed host script with a reset in it, 21,556 cycles | `make gates` |
-| control outputs known after reset from unknown state, proof-size and production netlists | known | from `rst_n` falling, before the first clock edge, on every later cycle of each run | `make gates` |
+| records bit-exact, proof-size netlist in Icarus from unknown state | all | 59 of 59, the whole directed host script with a reset in it, 21,545 cycles, netlist of commit 5dbe996 | `make gates` |
+| control outputs known after reset from unknown state, proof-size and production netlists | known | from `rst_n` falling, before the first clock edge, on every later cycle of each run, netlists of commit 5dbe996 | `make gates` |
 | time of `make lint elab test`, clean clone, 8 cores | 10 minutes | 17.7 minutes, with the pip installs and the vectors, before the top-level tests shared their builds; at commit 37bab2c the tests with the vectors took 13.6 minutes (815 s) with two unit layouts on 6 of the cores alongside (not timed on a quiet machine) | `.ci/run` |
 | time of the whole CI command, clean clone, 8 cores | 30 minutes | 24.2 minutes (1,449 s) at commit 37bab2c, with two unit layouts on 6 of the cores and a gate-level simulation alongside; 27.2 minutes on a quiet machine before the top-level tests shared their builds | `.ci/run` |
 
@@ -268,30 +268,26 @@ Each line is a check that is not met or not built, with its reason.
   layout sizes other than `iqc_two` and `ctl_channels`.
 - The unit layouts do not time reset recovery and removal, because the SDC
   cuts timing from `rst_ni`, which in the top comes from the synchronizer.
-- `make gates` has not run to its end. The `iqc_gates` run is 275,133
-  cycles, and Icarus manages 20 to 40 cycles a second on the 242,866-cell
-  proof-size netlist on the shared machine, so it takes two to four hours.
-  Most of that time goes to the flops, which see every clock edge (about
-  17 ms a cycle with the design idle). The first run of the current bench,
-  on a proof-size netlist of commit 5ad9eac (before the register write and
-  corrector event timing moved one cycle earlier), passed the cell model
-  check, the host script run (59 of 59 records, 21,556 cycles) and the
-  production reset, and had compared 158,319 stream beats, none different,
-  after 160,000 cycles, where the run was stopped, so no
-  coefficient swap has been checked at gate level yet. At proof size every
-  RAM is built of flops and the production netlist gets a reset and one
-  register read, so the macro models have seen no traffic. Their Liberty
-  files do not say what a read of the word being written returns, and our
-  models return unknown there, while the register-file wrapper returns the
-  old word. The only register-file macro at production size, the Z file of
-  `hk_chol_chains`, has no assertion that a word is never read in the cycle
-  it is written. The one-port model also drives unknown read data after a
-  write, where the wrapper keeps the last word read, which the steering
-  banks of `hk_spec` see on table writes. In `top`, a copy of the wrappers
-  that corrupts both cases saw no read of a word being written and still
-  passed after 4,096 steering table writes. The production netlist checked
-  was synthesized before the last change to `hk_chol_subst`, whose cycle
-  behaviour is the same.
+- `make gates` has not run to its end, so no coefficient swap has been
+  checked at gate level. The `iqc_gates` run is 275,133 cycles, and Icarus
+  manages 10 to 40 cycles a second on the proof-size netlist on a shared
+  machine, so it takes two to eight hours. Most of that time goes to the
+  flops, which see every clock edge (about 17 ms a cycle with the design
+  idle). The last run, on the 244,611-cell proof-size netlist of commit
+  5dbe996, passed the cell model check and the host script run (59 of 59
+  records, 21,545 cycles), and had compared 98,925 stream beats, none
+  different, after 100,000 cycles, where the run was stopped. The
+  production reset passed on the 633,871-cell netlist of `make synth` at
+  5dbe996 (`GATES_RUNS=production`). At proof size every RAM is built of
+  flops and the production netlist gets a reset and one register read, so
+  the macro models have seen no traffic. The models return unknown where
+  the Liberty files leave a read undefined (a read of the word being
+  written, the one-port read data after a write). The wrappers' simulation
+  views invert those bits instead, and the two-port wrapper asserts
+  `ReadNotWritten` for the Z file of `hk_chol_chains`, the factor store and
+  the sum store, so every RTL test checks that no user takes such data.
+  The request queue reads the word being pushed on purpose and drops it.
+  `ReadNotWritten` is checked in simulation only, not proved.
 - The `make synth` figures are from commit 5dbe996. Later commits made the
   corrector's channel wrap follow the built channel count, derived the
   width of the lane work countdown (12 bits instead of 13 at production
