@@ -220,6 +220,7 @@ cores):
 | `hk_cfma` at 7cea4cd | 1 of 8 lanes | 30,065 (32,388) | 8,647 um^2 | 285.0 ps | 78.4 ps | 918.1 ps | 15.2 ps | 31,372 | 0 | 77 min | `make pnr PNR_DESIGNS=hk_cfma` |
 | `hk_ctl` at 5dbe996 | production | 24,135 (27,303) | 8,040 um^2 | 279.5 ps | 53.8 ps | 372.8 ps | 4.5 ps | 26,454 | 0 | 68 min | `make pnr PNR_DESIGNS=hk_ctl` |
 | `hk_cov` at 5dbe996 | 8-element subarray | 36,135 (43,751) | 12,028 um^2 | 23.9 ps | 30.4 ps | 243.4 ps | 2.9 ps | 43,377 | 0 | 120 min | `make pnr PNR_DESIGNS=hk_cov` |
+| `hk_chol` at 5dbe996 | proof size | 26,177 (30,529) | 8,255 um^2 | 269.7 ps | 45.7 ps | 912.4 ps | 2.6 ps | 29,668 | 0 | 89 min | `make pnr PNR_DESIGNS=hk_chol` |
 | `hk_iqc` at 7484e8d | 2 of 16 channels | 21,210 (24,562) | 6,742 um^2 | 22.4 ps | 59.2 ps | 255.8 ps | 5.6 ps | 23,523 | 0 | 44 min | `make pnr PNR_DESIGNS=hk_iqc` |
 | `hk_spec` at dc9b652 | production | 30,009 (31,759) | 17,325 um^2 | 404.6 ps | -11.6 ps, 1 endpoint | 897.9 ps | -2.8 ps, 49 endpoints | 30,451 | 0 | 85 min | `make pnr PNR_DESIGNS=hk_spec` |
 
@@ -240,7 +241,8 @@ runs above; its run at 5dbe996 is in the table.
 
 Each line is a check that is not met or not built, with its reason.
 
-- `make pnr` does not pass. `hk_cfma` (one lane) and `hk_iqc` (two
+- `make pnr` does not pass. `hk_cfma` (one lane), `hk_ctl`, `hk_cov` (an
+  8-element subarray), `hk_chol` at the proof size and `hk_iqc` (two
   channels) meet every check. `hk_spec` routes with no DRC and meets setup
   but misses hold after routing, by 11.6 ps at WC on one port path
   (`tab_i[41]` to `tab_bank_q[1]`, whose delays count from the clock of a
@@ -249,11 +251,12 @@ Each line is a check that is not met or not built, with its reason.
   flow repairs to zero slack only, as a margin takes the repair past its
   buffer limit. This is its fourth run; a next one would repair those flops
   with a margin of a few picoseconds and reference each port to its
-  earliest register. `hk_ctl` and `hk_sfu` have been stopped for memory
-  before the end of their runs, and `hk_snap`, `hk_cov`, `hk_chol_factor`,
-  `hk_chol_subst` and `hk_chol` at the proof size have not been laid out. A
-  unit layout takes 45 to 85 minutes and 7 to 12 GB here, so this machine
-  runs two at a time.
+  earliest register. `hk_sfu` has not finished a run: the first was stopped
+  for memory, and the second, at 5dbe996, was still in detailed routing
+  after 70 minutes there. `hk_chol_factor` has been taken to global
+  routing only, and `hk_chol_subst` and `hk_snap` have not been laid out. A unit
+  layout takes 44 to 120 minutes and 7 to 12 GB here, so this machine runs
+  two at a time.
 - `HK_LAYOUT_CHANNELS` (2 to 16, checked at elaboration) sets the channel
   count of the whole design. A two-channel build of `hk_iqc` is a working
   corrector, which `iqc_two` tests in simulation, and `ctl_channels` tests
@@ -275,8 +278,8 @@ Each line is a check that is not met or not built, with its reason.
   flops, which see every clock edge (about 17 ms a cycle with the design
   idle). The last run, on the 244,611-cell proof-size netlist of commit
   5dbe996, passed the cell model check and the host script run (59 of 59
-  records, 21,545 cycles), and had compared 98,925 stream beats, none
-  different, after 100,000 cycles, where the run was stopped. The
+  records, 21,545 cycles), and had compared 118,708 stream beats, none
+  different, after 120,000 cycles, where the run was stopped. The
   production reset passed on the 633,871-cell netlist of `make synth` at
   5dbe996 (`GATES_RUNS=production`). At proof size every RAM is built of
   flops and the production netlist gets a reset and one register read, so
