@@ -279,7 +279,8 @@ Each line is a check that is not met or not built, with its reason.
   idle). The last run, on the 244,611-cell proof-size netlist of commit
   5dbe996, passed the cell model check and the host script run (59 of 59
   records, 21,545 cycles), and had compared 118,708 stream beats, none
-  different, after 120,000 cycles, where the run was stopped. The
+  different, after 120,000 cycles, when these figures were written and the
+  run had not ended. The
   production reset passed on the 633,871-cell netlist of `make synth` at
   5dbe996 (`GATES_RUNS=production`). At proof size every RAM is built of
   flops and the production netlist gets a reset and one register read, so
