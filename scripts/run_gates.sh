@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Gate-level tests in Icarus: run_gates.sh BUILD_DIR [PRODUCTION_NETLIST]
-# GATES_RUNS picks runs out of proof_requests, proof_stream and production.
+# GATES_RUNS picks runs out of proof_requests, proof_stream, production,
+# spec_macros and ctl_unit.
 set -uo pipefail
 root="$(cd "$(dirname "$0")/.." && pwd)"
 build="$(mkdir -p "$1" && cd "$1" && pwd)"
@@ -11,10 +12,10 @@ cd "$root"
 export TMPDIR=/tmp
 passed=0
 failed=0
-runs=" ${GATES_RUNS:-proof_requests proof_stream production} "
+runs=" ${GATES_RUNS:-proof_requests proof_stream production spec_macros ctl_unit} "
 for name in $runs; do
   case "$name" in
-    proof_requests | proof_stream | production) ;;
+    proof_requests | proof_stream | production | spec_macros | ctl_unit) ;;
     *) echo "run_gates: unknown run $name in GATES_RUNS"; echo "0 passed, 1 failed"; exit 1 ;;
   esac
 done
@@ -46,26 +47,35 @@ for file in "${stock[@]}" "${liberty[@]}"; do
   [ -f "$file" ] || { fail tools "platform file $file missing"; close; }
 done
 
-# SYNTHESIS AT PROOF SIZE
-flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" HK_ROOT="$root"
-  DESIGN_NAME=hk_rsp FLOW_VARIANT=gates WORK_HOME="$work/synth"
-  NUM_CORES="${NUM_CORES:-2}" HK_DEFINES="-D HK_PROOF_SIZE")
-flow_var() {
-  "${flow[@]}" -s "print-$1" | sed -n "s|^$1: *||p"
+# SYNTHESIS
+# synthesize NAME DESIGN DEFINES runs the flow's synthesis of one design,
+# one at a time, and leaves its netlist in netlist[NAME].
+declare -A netlist
+synthesize() {
+  local name="$1" design="$2" defines="$3" start=$SECONDS count
+  local flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" HK_ROOT="$root"
+    DESIGN_NAME="$design" FLOW_VARIANT=gates WORK_HOME="$work/synth"
+    NUM_CORES="${NUM_CORES:-2}" HK_DEFINES="$defines")
+  if nice -n 10 "${flow[@]}" synth >"$work/synth_$name.log" 2>&1; then
+    count="$(sed -n '/=== design hierarchy ===/,$p' \
+      "$("${flow[@]}" -s print-REPORTS_DIR | sed -n 's|^REPORTS_DIR: *||p')/synth_stat.txt" |
+      awk '$3 == "cells" {print $1; exit}')"
+    netlist[$name]="$("${flow[@]}" -s print-RESULTS_DIR | sed -n 's|^RESULTS_DIR: *||p')/1_2_yosys.v"
+    echo "GATES synthesis of $design for $name: $((SECONDS - start)) s, ${count:-unknown} cells"
+  else
+    tail -n 20 "$work/synth_$name.log"
+    fail "synth_$name" "flow failed, log in $work/synth_$name.log"
+  fi
 }
-proof="$(flow_var RESULTS_DIR)/1_2_yosys.v"
-start=$SECONDS
-if ! wanted proof_requests && ! wanted proof_stream; then
-  proof=""
-elif nice -n 10 "${flow[@]}" synth >"$work/synth_proof.log" 2>&1; then
-  count="$(sed -n '/=== design hierarchy ===/,$p' "$(flow_var REPORTS_DIR)/synth_stat.txt" |
-    awk '$3 == "cells" {print $1; exit}')"
-  echo "GATES synthesis at proof size: $((SECONDS - start)) s, ${count:-unknown} cells"
-else
-  tail -n 20 "$work/synth_proof.log"
-  fail synth_proof "flow failed, log in $work/synth_proof.log"
-  proof=""
+
+# The proof-size top, and at production size the units that hold the RAM
+# macros (hk_spec) or the request queue (hk_ctl).
+if wanted proof_requests || wanted proof_stream; then
+  synthesize proof hk_rsp "-D HK_PROOF_SIZE"
 fi
+wanted spec_macros && synthesize spec_macros hk_spec ""
+wanted ctl_unit && synthesize ctl_unit hk_ctl ""
+netlist[production]="$production"
 
 # CELL MODELS
 # The runs use functional models written from the Liberty files, which
@@ -76,8 +86,8 @@ models="$work/cells/models.v"
 mkdir -p "$work/cells"
 rm -f "$models"
 netlists=()
-for netlist in "$proof" "$production"; do
-  [ -n "$netlist" ] && [ -s "$netlist" ] && netlists+=("$netlist")
+for name in "${!netlist[@]}"; do
+  [ -s "${netlist[$name]}" ] && netlists+=("${netlist[$name]}")
 done
 if [ "${#netlists[@]}" = "0" ]; then
   fail cells "no netlist to take the cells from"
@@ -107,28 +117,32 @@ else
 fi
 
 # BUILD
-# compile NAME NETLIST DEFINE builds the bench around one netlist.
+# compile NAME BENCH DEFINE builds one bench around the netlist of NAME.
 compile() {
-  local name="$1" netlist="$2" define="$3"
+  local name="$1" bench="$2" define="$3" start=$SECONDS
   rm -f "$work/$name.vvp"
-  if [ -z "$netlist" ] || [ ! -s "$netlist" ]; then
-    echo "GATES $name: netlist $netlist missing"
+  if [ ! -s "${netlist[$name]:-}" ]; then
+    echo "GATES $name: netlist ${netlist[$name]:-of $name} missing"
     return
   fi
   [ -s "$models" ] || return
-  start=$SECONDS
   # shellcheck disable=SC2086
-  if nice -n 10 iverilog -g2012 $define -s tb_gates -o "$work/$name.vvp" \
-      "$models" "$netlist" -c dv/gates/tb_gates.f >"$work/$name.build.log" 2>&1; then
-    echo "GATES $name: $netlist compiled in $((SECONDS - start)) s"
+  if nice -n 10 iverilog -g2012 $define -s "$bench" -o "$work/$name.vvp" \
+      "$models" "${netlist[$name]}" -c dv/gates/tb_gates.f "dv/gates/$bench.sv" \
+      >"$work/$name.build.log" 2>&1; then
+    echo "GATES $name: ${netlist[$name]} compiled in $((SECONDS - start)) s"
   else
     tail -n 20 "$work/$name.build.log"
     rm -f "$work/$name.vvp"
   fi
 }
 
-[ -n "$proof" ] && compile proof "$proof" "-D HK_PROOF_SIZE"
-wanted production && compile production "$production" ""
+if wanted proof_requests || wanted proof_stream; then
+  compile proof tb_gates "-D HK_PROOF_SIZE"
+fi
+wanted production && compile production tb_gates ""
+wanted spec_macros && compile spec_macros tb_gates_spec ""
+wanted ctl_unit && compile ctl_unit tb_gates "-D HK_GATES_CTL"
 
 # RUNS
 # simulate RUN BUILD PLUSARGS... starts one run in the background.
@@ -160,6 +174,10 @@ fi
 wanted proof_requests && simulate proof_requests proof +vectors="$build/vectors/model_proof" \
   +script=host_directed +records="${GATES_RECORDS:-0}" +watchdog=2000000
 wanted production && simulate production production +idle=32
+wanted spec_macros && simulate spec_macros spec_macros \
+  +spec_vectors="$build/vectors/spec/spec_prod.txt"
+wanted ctl_unit && simulate ctl_unit ctl_unit +vectors="$build/vectors/model" \
+  +script=host_directed +records=0 +watchdog=2000000
 wait
 
 # RESULTS
@@ -181,6 +199,8 @@ for name in $runs; do
   wanted=("GATES reset:")
   case " ${run_args[$name]} " in *" +script="*) wanted+=("GATES records") ;; esac
   case " ${run_args[$name]} " in *" +stream="*) wanted+=("GATES stream") ;; esac
+  case " ${run_args[$name]} " in *" +spec_vectors="*) wanted+=("GATES table" "GATES cases") ;; esac
+  [ "$name" = ctl_unit ] && wanted+=("GATES requests")
   missing=""
   for line in "${wanted[@]}"; do
     grep -q "^$line" "$log" || missing="$line"

@@ -1,3 +1,2 @@
 dv/gates/fakeram7_256x32.sv
 dv/gates/fakeregfile_128x64.sv
-dv/gates/tb_gates.sv

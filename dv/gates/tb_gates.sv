@@ -135,6 +135,94 @@ module tb_gates;
   // ---------------------------------------------------------------------------
   // NETLIST
   // ---------------------------------------------------------------------------
+`ifdef HK_GATES_CTL
+  // hk_ctl alone, with the neighbours that the unit faces in hk_rsp played
+  // by the bench further down. It has no read master and no stream.
+  localparam int unsigned DESC_W = 80;  // req_desc_t
+  localparam int unsigned TAB_W = 47;  // tab_req_t
+  localparam int unsigned RESULT_W = 256;  // result_t
+  localparam int unsigned COEF_W = 68;  // iqc_coef_t
+  localparam logic [COEF_W-1:0] COEF_IDENTITY = {18'h0, 18'h4000, 16'h0, 16'h0};
+
+  wire                  req_valid;
+  wire  [   DESC_W-1:0] req_desc;
+  logic                 req_pop = 1'b0;
+  wire  [    TAB_W-1:0] tab_req;
+  logic [         31:0] cal_rdata = '0;
+  logic [         31:0] steer_rdata = '0;
+  logic                 res_valid = 1'b0;
+  logic [ RESULT_W-1:0] res = '0;
+  wire                  credit_ok;
+  logic                 credit_take = 1'b0;
+  wire  [          6:0] iqc_cfg;
+  wire  [          3:0] iqc_coef_sel;
+
+  assign arvalid = 1'b0;
+  assign arid = '0;
+  assign araddr = '0;
+  assign arlen = '0;
+  assign arsize = '0;
+  assign arburst = '0;
+  assign arlock = 1'b0;
+  assign arcache = '0;
+  assign arprot = '0;
+  assign rready = 1'b0;
+  assign tvalid = 1'b0;
+  assign tdata = '0;
+  assign tuser = '0;
+
+  hk_ctl u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .psel_i          (psel),
+      .penable_i       (penable),
+      .pwrite_i        (pwrite),
+      .paddr_i         (paddr),
+      .pwdata_i        (pwdata),
+      .pstrb_i         (pstrb),
+      .pprot_i         (3'h0),
+      .prdata_o        (prdata),
+      .pready_o        (pready),
+      .pslverr_o       (pslverr),
+      .m_axi_awvalid_o (awvalid),
+      .m_axi_awready_i (awready),
+      .m_axi_awid_o    (awid),
+      .m_axi_awaddr_o  (awaddr),
+      .m_axi_awlen_o   (awlen),
+      .m_axi_awsize_o  (awsize),
+      .m_axi_awburst_o (awburst),
+      .m_axi_awlock_o  (awlock),
+      .m_axi_awcache_o (awcache),
+      .m_axi_awprot_o  (awprot),
+      .m_axi_wvalid_o  (wvalid),
+      .m_axi_wready_i  (wready),
+      .m_axi_wdata_o   (wdata),
+      .m_axi_wstrb_o   (wstrb),
+      .m_axi_wlast_o   (wlast),
+      .m_axi_bvalid_i  (bvalid),
+      .m_axi_bready_o  (bready),
+      .m_axi_bid_i     (4'h0),
+      .m_axi_bresp_i   (bresp),
+      .irq_o           (irq),
+      .req_valid_o     (req_valid),
+      .req_o           (req_desc),
+      .req_pop_i       (req_pop),
+      .tab_o           (tab_req),
+      .cal_rdata_i     (cal_rdata),
+      .steer_rdata_i   (steer_rdata),
+      .res_valid_i     (res_valid),
+      .res_i           (res),
+      .credit_ok_o     (credit_ok),
+      .credit_take_i   (credit_take),
+      .iqc_cfg_o       (iqc_cfg),
+      .iqc_evt_i       (6'h0),
+      .iqc_reject_i    (48'h0),
+      .iqc_pending_i   (1'b0),
+      .iqc_solve_busy_i(1'b0),
+      .iqc_coef_sel_o  (iqc_coef_sel),
+      .iqc_coef_i      (COEF_IDENTITY)
+  );
+`else
   hk_rsp u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -194,6 +282,7 @@ module tb_gates;
       .m_axis_tuser_o (tuser),
       .irq_o          (irq)
   );
+`endif
 
   // ---------------------------------------------------------------------------
   // OUTPUTS SAMPLED MID-CYCLE
@@ -211,6 +300,7 @@ module tb_gates;
   logic         awvalid_s;
   logic [ 31:0] awaddr_s;
   logic [  7:0] awlen_s;
+  logic [ 24:0] aw_fixed_s;  // ID, length, size, burst, lock, cache, prot
   logic         wvalid_s;
   logic [127:0] wdata_s;
   logic [ 15:0] wstrb_s;
@@ -231,6 +321,7 @@ module tb_gates;
     awvalid_s <= awvalid;
     awaddr_s  <= awaddr;
     awlen_s   <= awlen;
+    aw_fixed_s <= {awid, awlen, awsize, awburst, awlock, awcache, awprot};
     wvalid_s  <= wvalid;
     wdata_s   <= wdata;
     wstrb_s   <= wstrb;
@@ -271,20 +362,38 @@ module tb_gates;
   // more sample just before that edge shows whether the reset alone makes
   // them known.
   localparam int unsigned CONTROLS = 9;
+`ifdef HK_GATES_CTL
+  // The credits are all free in reset, so credit_ok_o is high there.
+  localparam logic [CONTROLS-1:0] LOW_IN_RESET = 9'b1_0101_1111;
+  wire [CONTROLS-1:0] control = {
+    pready, pslverr, req_valid, credit_ok, awvalid, wvalid, bready, tab_req[TAB_W-1], irq
+  };
+`else
+  localparam logic [CONTROLS-1:0] LOW_IN_RESET = 9'b1_0111_1111;
   wire [CONTROLS-1:0] control = {
     pready, pslverr, arvalid, rready, awvalid, wvalid, bready, tvalid, irq
   };
+`endif
 
   function automatic string control_name(input int unsigned k);
     case (k)
       0: return "pready_o";
       1: return "pslverr_o";
+`ifdef HK_GATES_CTL
+      2: return "req_valid_o";
+      3: return "credit_ok_o";
+`else
       2: return "m_axi_arvalid_o";
       3: return "m_axi_rready_o";
+`endif
       4: return "m_axi_awvalid_o";
       5: return "m_axi_wvalid_o";
       6: return "m_axi_bready_o";
+`ifdef HK_GATES_CTL
+      7: return "tab_o.valid";
+`else
       7: return "m_axis_tvalid_o";
+`endif
       default: return "irq_o";
     endcase
   endfunction
@@ -316,12 +425,11 @@ module tb_gates;
       end
       if (in_reset) begin
         reset_samples++;
-        if (pready !== 1'b0 || arvalid !== 1'b0 || rready !== 1'b0 || awvalid !== 1'b0 ||
-            wvalid !== 1'b0 || bready !== 1'b0 || tvalid !== 1'b0 || irq !== 1'b0) begin
+        if ((control & LOW_IN_RESET) !== '0) begin
           active_in_reset++;
           if (active_in_reset <= 10) begin
-            $display("ERROR cycle %0d: in reset control outputs %b, expected low but pslverr_o",
-                     cycle, control);
+            $display("ERROR cycle %0d: in reset control outputs %b, expected low under %b", cycle,
+                     control, LOW_IN_RESET);
           end
         end
       end
@@ -639,6 +747,9 @@ module tb_gates;
 
       // AW handshake
       if (awready && awvalid_s === 1'b1) begin
+        check(aw_fixed_s === {4'h0, 8'(RECORD_BEATS - 1), 3'd4, 2'b01, 1'b0, 4'h0, 3'h0},
+              $sformatf("record burst at %h: ID, length, size, burst, lock, cache, prot %h",
+                        awaddr_s, aw_fixed_s));
         aw_queue[(aw_head+aw_count)%MAX_WRITES] = awaddr_s;
         aw_count++;
       end
@@ -675,6 +786,182 @@ module tb_gates;
       wready  <= 1'b1;
     end
   end
+
+`ifdef HK_GATES_CTL
+  // ---------------------------------------------------------------------------
+  // NEIGHBOURS OF HK_CTL
+  // ---------------------------------------------------------------------------
+  // The tables answer as hk_snap and hk_spec do, two edges after the access,
+  // the calibration table back to identity after reset and the steering
+  // table kept. Each popped request takes a credit once FETCH_CYCLES have
+  // passed and the record stage is free, and its record follows
+  // RECORD_CYCLES later. At most two requests are in flight, so a stalled
+  // ring holds back four, as the full-queue part of the script expects.
+  localparam int unsigned FETCH_CYCLES = 24;
+  localparam int unsigned RECORD_CYCLES = 40;
+  localparam int unsigned MAX_PUSHES = 1024;
+  localparam logic [11:0] REG_REQ_ADDR = 12'h014;
+  localparam logic [11:0] REG_REQ_PUSH = 12'h018;
+  localparam logic [31:0] CAL_IDENTITY = 32'h0000_3c00;
+
+  logic [31:0] cal_table[ROW_LEN];
+  logic [31:0] steer_table[STEER_WORDS];
+  logic [TAB_W-1:0] tab_s;
+  logic tab_read_q = 1'b0;
+  logic tab_sel_q = 1'b0;
+  logic [11:0] tab_index_q = '0;
+
+  always @(negedge clk) tab_s <= tab_req;
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      for (int unsigned k = 0; k < ROW_LEN; k++) cal_table[k] = CAL_IDENTITY;
+      tab_read_q  <= 1'b0;
+      tab_sel_q   <= 1'b0;
+      tab_index_q <= '0;
+      cal_rdata   <= '0;
+      steer_rdata <= '0;
+    end else begin
+      tab_read_q <= tab_s[TAB_W-1] === 1'b1 && tab_s[TAB_W-2] === 1'b0;
+      if (tab_s[TAB_W-1] !== 1'b0) begin
+        check(^tab_s[TAB_W-1:32] !== 1'bx &&
+                  tab_s[43:32] < (tab_s[TAB_W-3] ? STEER_WORDS : ROW_LEN),
+              $sformatf("table access %h", tab_s));
+        tab_sel_q   <= tab_s[TAB_W-3];
+        tab_index_q <= tab_s[43:32];
+        if (tab_s[TAB_W-2] === 1'b1 && tab_s[TAB_W-3]) steer_table[tab_s[43:32]] = tab_s[31:0];
+        if (tab_s[TAB_W-2] === 1'b1 && !tab_s[TAB_W-3]) cal_table[tab_s[43:32]] = tab_s[31:0];
+      end
+      if (tab_read_q && tab_sel_q) steer_rdata <= steer_table[tab_index_q];
+      if (tab_read_q && !tab_sel_q) cal_rdata <= cal_table[tab_index_q];
+    end
+  end
+
+  // Pushes the model accepts, in order, noted from the script's register
+  // writes before the bus transfer, as the pop may follow in its last cycle.
+  logic        [31:0] push_addr        [MAX_PUSHES];
+  logic        [31:0] push_word        [MAX_PUSHES];
+  int unsigned        push_count = 0;
+  int unsigned        push_popped = 0;
+  logic        [31:0] staged_addr = '0;
+
+  task automatic note_write(input logic [11:0] addr, input logic [31:0] data,
+                            input logic expect_error);
+    if (expect_error) return;
+    if (addr == REG_REQ_ADDR) staged_addr = data;
+    if (addr == REG_REQ_PUSH && push_count < MAX_PUSHES) begin
+      push_addr[push_count] = staged_addr;
+      push_word[push_count] = data;
+      push_count++;
+    end
+  endtask
+
+  logic                     req_valid_s;
+  logic        [DESC_W-1:0] req_desc_s;
+  logic                     credit_ok_s;
+  int unsigned              fetch_state = 0;  // 0 idle, 1 fetching, 2 waiting for a credit
+  int unsigned              fetch_count = 0;
+  logic        [DESC_W-1:0] fetch_desc;
+  int unsigned              fetch_record = 0;
+  bit                       record_busy = 1'b0;
+  int unsigned              record_count = 0;
+  logic        [DESC_W-1:0] record_desc;
+  int unsigned              record_index = 0;
+  int unsigned              feed_next = 0;  // model record of the next pop
+  int unsigned              pops = 0;
+  int unsigned              pops_equal = 0;
+
+  always @(negedge clk) begin
+    req_valid_s <= req_valid;
+    req_desc_s  <= req_desc;
+    credit_ok_s <= credit_ok;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      req_pop     <= 1'b0;
+      credit_take <= 1'b0;
+      res_valid   <= 1'b0;
+      res         <= '0;
+      fetch_state = 0;
+      fetch_count = 0;
+      record_busy = 1'b0;
+      push_popped = push_count;
+      feed_next   = expect_next;
+    end else begin
+      req_pop     <= 1'b0;
+      credit_take <= 1'b0;
+      res_valid   <= 1'b0;
+
+      // record stage
+      if (record_busy) begin
+        if (record_count == 0) begin
+          logic [RESULT_W-1:0] bits;
+          bits = (record_index < expect_total) ? expect_bits[record_index] : '0;
+          check(record_index < expect_total, "record without a model record");
+          bits[15:0]  = record_desc[15:0];
+          bits[31:16] = record_desc[31:16];
+          res_valid <= 1'b1;
+          res <= bits;
+          record_busy = 1'b0;
+        end else begin
+          record_count--;
+        end
+      end
+
+      // fetch stage
+      case (fetch_state)
+        0: begin
+          if (fetch_count != 0) begin
+            fetch_count--;
+          end else if (req_valid_s === 1'b1) begin
+            req_pop <= 1'b1;
+            fetch_desc   = req_desc_s;
+            fetch_record = feed_next;
+            feed_next++;
+            pops++;
+            if (push_popped < push_count && req_desc_s[79:48] === push_addr[push_popped] &&
+                req_desc_s[47:16] === push_word[push_popped]) begin
+              pops_equal++;
+              checks++;
+            end else begin
+              check(1'b0, $sformatf(
+                    "pop %0d: row %h lambda and cell %h, model push %0d of %0d: %h %h",
+                    pops - 1,
+                    req_desc_s[79:48],
+                    req_desc_s[47:16],
+                    push_popped,
+                    push_count,
+                    push_addr[push_popped],
+                    push_word[push_popped]
+                    ));
+            end
+            push_popped++;
+            fetch_state = 1;
+            fetch_count = FETCH_CYCLES;
+          end else begin
+            check(req_valid_s === 1'b0, $sformatf("req_valid_o %b", req_valid_s));
+          end
+        end
+        1: begin
+          if (fetch_count != 0) fetch_count--;
+          else fetch_state = 2;
+        end
+        default: begin
+          if (credit_ok_s === 1'b1 && !record_busy) begin
+            credit_take <= 1'b1;
+            record_busy  = 1'b1;
+            record_count = RECORD_CYCLES;
+            record_desc  = fetch_desc;
+            record_index = fetch_record;
+            fetch_state  = 0;
+            fetch_count  = $urandom_range(0, 3);
+          end
+        end
+      endcase
+    end
+  end
+`endif
 
   // ---------------------------------------------------------------------------
   // VECTOR FILES
@@ -807,6 +1094,9 @@ module tb_gates;
       end
       void'($sscanf(line, "%s", op));
       if (op == "W" && $sscanf(line, "%s %h %h %h", op, a, b, c) == 4) begin
+`ifdef HK_GATES_CTL
+        note_write(a[11:0], b, c[0]);
+`endif
         reg_write(a[11:0], b, c[0], $sformatf("%s line %0d", name, line_number));
       end else if (op == "R" && $sscanf(line, "%s %h %h %h %h", op, a, b, c, d) == 5) begin
         logic [31:0] data;
@@ -1055,6 +1345,11 @@ module tb_gates;
     $display("GATES reset: control outputs known %0d rising edges after rst_n fell, released at edge %0d, unknown on %0d of %0d falling edges checked, %0d in reset, %0d active in reset",
              known_after, first_release_cycle - reset_fall_cycle, unknown_samples, samples_checked,
              reset_samples, active_in_reset);
+`ifdef HK_GATES_CTL
+    check(pops != 0 && pops_equal == pops, $sformatf("%0d pops, %0d equal", pops, pops_equal));
+    $display("GATES requests: %0d popped, %0d equal to the model's pushes, %0d pushes", pops,
+             pops_equal, push_count);
+`endif
     $display("GATES summary: %0d checks, %0d errors, %0d cycles, %0d APB transfers, %0d read bursts",
              checks, errors, cycle, apb_transfers, read_bursts);
     if (errors == 0 && checks != 0) $display("TEST PASSED");
