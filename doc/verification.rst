@@ -322,6 +322,115 @@ so the test sees each of those roundings. The sign of an exact zero does
 not reach the record, because every later sum that takes it has a nonzero
 term, so only the model's own check shows that the cancellations give +0.
 
+Gate-level runs
+---------------
+
+``make gates`` (``scripts/run_gates.sh``) synthesizes designs with the
+flow's synthesis step and configuration (``syn/config.mk``, so with
+``HK_SYNTH_MACROS``) and runs a testbench of ``dv/gates/`` on each netlist
+in Icarus Verilog. The standard cells run as functional models written from
+the Liberty files and checked against the platform's models first, and the
+two memory macros run as our models ``fakeram7_256x32`` and
+``fakeregfile_128x64``. They return unknown data wherever the Liberty view
+leaves a read undefined, where the wrappers' simulation views invert the
+data instead.
+Every flop and macro word starts unknown. Each run checks from the first
+clock edge in reset on that the unit's control outputs are known, and low
+in reset where the specification says so. A run passes when it ends with
+``TEST PASSED`` and has printed each of its ``GATES`` summary lines.
+``GATES_RUNS`` picks runs from the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Netlist
+     - Stimulus and expected values
+     - Macro traffic
+   * - ``proof_requests``
+     - ``hk_rsp`` at proof size
+     - the model's directed host script of that size, every record bit for
+       bit
+     - none, every RAM is flops at proof size
+   * - ``proof_stream``
+     - ``hk_rsp`` at proof size
+     - the corrector stream ``iqc_gates`` up to its first coefficient swap
+     - none
+   * - ``production``
+     - ``hk_rsp`` at production size, from ``make synth``
+     - a reset and one register read
+     - reset only
+   * - ``spec_macros``
+     - ``hk_spec`` at production size
+     - the 27 cases of ``spec_prod.txt`` (``dv/tb/gen_spec_vectors.py``),
+       every record field and its cycle, every reciprocal request
+     - the eight ``fakeram7_256x32`` steering banks
+   * - ``ctl_unit``
+     - ``hk_ctl`` at production size
+     - the model's production host script ``host_directed``, every register
+       read, every record bit for bit and every popped descriptor
+     - none, the request queue is 32 words of 80 bits in flops
+
+``spec_macros`` writes all 2,048 steering words with the bench's own data
+and reads every address of every bank through the steering port and 512
+words through the host port. It then writes and reads single words back to
+back, and runs each case with steering reads beside the peak search. One
+case is cut by a reset in the middle of its search, and the first cycle
+after that reset carries a host read and the first denominators again. A
+special-function stand-in answers each reciprocal request with the exact
+reciprocal from the case file, at the unit's latency. The bench compares
+steering data only in the cycle after a read, because the macro leaves it
+undefined after a write.
+
+``ctl_unit`` builds the shared bench with ``HK_GATES_CTL``. The bench plays
+the neighbours of ``hk_ctl``: the calibration and steering tables answer two
+edges after the access as ``hk_snap`` and ``hk_spec`` do, the corrector
+inputs are held idle, and a stand-in pops requests after zero to three
+cycles, takes a credit and presents a record. At most two requests are in
+flight, so a ring that is full holds back four requests, as the full-queue
+part of the script expects. The record body comes from the model's record
+file through the stand-in, so its comparison shows that ``hk_ctl`` writes
+it unchanged. The tag and cell come from the popped descriptor, so they are
+checked against the model's records. The row address, lambda and cell of
+each popped descriptor are compared with the pushes that the model accepts.
+Every record burst must carry ID 0, two beats of 16 bytes, INCR and zero
+lock, cache and protection. The corrector configuration outputs are not
+checked, because no input of that part moves.
+
+No gate-level run puts traffic through ``fakeregfile_128x64``. Its only
+instance at production size is the z file of each ``hk_chol_chains`` slice
+in ``hk_chol``, which needs the lanes of ``hk_cfma`` and a Cholesky-side
+bench to run, and the request queue of ``hk_ctl`` is below the 4,096 bits at
+which the wrapper takes a macro.
+
+The last run of the two unit runs, ``GATES_RUNS="spec_macros ctl_unit"
+make gates`` at commit 5939319, gave the figures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Synthesis
+     - Compile
+     - Run
+     - Cycles
+     - Result
+   * - ``spec_macros``
+     - 30,009
+     - 51 s
+     - 3 s
+     - 29 s
+     - 10,650
+     - passed, 17,178 checks
+   * - ``ctl_unit``
+     - 24,464
+     - 60 s
+     - 3 s
+     - 20 s
+     - 15,801
+     - passed, 17,339 checks
+
 Coverage
 --------
 
