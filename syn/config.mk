@@ -45,8 +45,11 @@ export VERILOG_DEFINES += $(HK_DEFINES)
 # takes hk_ctl past the repair's limit of buffers. hk_spec repairs to zero:
 # the 4,096 flops of its denominator register files sit 0 to 5 ps above hold
 # after the clock tree, and a margin would give each a hold buffer, again
-# past the limit.
-ifeq ($(DESIGN_NAME),hk_spec)
+# past the limit. hk_chol_subst is the same case: with a 10 ps margin its
+# clock tree repair stopped at the buffer limit, where 2,048 flops of the
+# chain rings, 525 of the denominators and the 432 data and address pins of
+# the Z file macros, whose clock pins arrive late, missed hold.
+ifneq ($(filter $(DESIGN_NAME),hk_spec hk_chol_subst),)
 export HOLD_SLACK_MARGIN = 0
 else
 export HOLD_SLACK_MARGIN = 10
