@@ -1,10 +1,13 @@
 #!/usr/bin/env python3
 """Exact reference vectors for the hk_cov testbenches.
 
-Writes, for the production and the proof size, the covariance cases
-(cov_<size>.txt) read by tb_cov and tb_cov_proof, and the adder and
-load-multiply cases (fp.txt) read by tb_cov_fp. Every value is computed
-with integers and fractions from the specification's definitions.
+Writes, for the production size, the proof size and the 8-element
+subarray that hk_cov is laid out with, the covariance cases
+(cov_<size>.txt) read by tb_cov, tb_cov_proof and tb_cov_sub8, and the
+adder and load-multiply cases (fp.txt) read by tb_cov_fp. Every value is
+computed with integers and fractions from the specification's definitions,
+and every case is also run through the transaction model in dv/model,
+whose disagreement stops the generator.
 
 Case format, one item per line, hexadecimal unless noted:
   count (decimal)
@@ -21,7 +24,13 @@ import random
 import sys
 from fractions import Fraction
 
-SIZES = {"prod": {"row": 48, "m": 16}, "proof": {"row": 8, "m": 4}}
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+sys.dont_write_bytecode = True
+from hakea import request as model_request  # noqa: E402
+from hakea.params import Params  # noqa: E402
+
+SIZES = {"prod": {"row": 48, "m": 16}, "proof": {"row": 8, "m": 4},
+         "sub8": {"row": 48, "m": 8}}
 
 QNAN32 = 0x7FC00000
 FLOOR_MIN32 = 0x31800000  # loading floor lower limit, 2^-28
@@ -436,6 +445,35 @@ def make_cases(size_name, rng):
     return cases
 
 
+# CROSS-CHECK AGAINST THE TRANSACTION MODEL
+def model_check(size_name, cases):
+    """Stop on any case where the model's covariance or normalization differs."""
+    size = SIZES[size_name]
+    m_len = size["m"]
+    params = Params(row_len=size["row"], sub_len=m_len, lanes=8, angles=128, queue_depth=32)
+    for case in cases:
+        raw = case["raw"]
+        if case["kind"] == "row":
+            matrix, status = model_request.covariance(case["row"], params)
+            status_pair = (bool(status & 1), bool(status & 2))
+            if status_pair != tuple(case["status"]):
+                sys.exit(f"gen_cov_vectors: model lane status differs in {size_name} {case['name']}")
+            for (m, n), value in raw.items():
+                if tuple(matrix[m][n]) != value:
+                    sys.exit(f"gen_cov_vectors: model differs on R({m},{n}) "
+                             f"in {size_name} {case['name']}")
+        matrix = [[raw.get((m, n)) for n in range(m_len)] for m in range(m_len)]
+        out, e, fl, flags, _ = model_request.forward_backward(matrix, case["lam"], params)
+        scale_invalid = bool(flags & model_request.FLAG_SCALE_INVALID)
+        if (e, fl, scale_invalid) != (case["e"], case["floor"], bool(case["flags_out"] & 0x10)):
+            sys.exit(f"gen_cov_vectors: model differs on the exponent, floor or flags "
+                     f"in {size_name} {case['name']}")
+        for (m, n), value in case["out"].items():
+            if tuple(out[m][n]) != value:
+                sys.exit(f"gen_cov_vectors: model differs on An({m},{n}) "
+                         f"in {size_name} {case['name']}")
+
+
 def write_cov(path, size_name, cases):
     size = SIZES[size_name]
     m_len = size["m"]
@@ -536,8 +574,13 @@ def main():
     rng = random.Random(args.seed)
     for size_name in ("prod", "proof"):
         cases = make_cases(size_name, rng)
+        model_check(size_name, cases)
         write_cov(os.path.join(args.out, f"cov_{size_name}.txt"), size_name, cases)
     write_fp(os.path.join(args.out, "fp.txt"), rng, args.fp_count)
+    # The layout size draws last, so the sets above keep their values.
+    cases = make_cases("sub8", rng)
+    model_check("sub8", cases)
+    write_cov(os.path.join(args.out, "cov_sub8.txt"), "sub8", cases)
 
 
 if __name__ == "__main__":
