@@ -7,8 +7,10 @@ fused operation is evaluated on exact integers in units of 2^-149 and
 rounded once. Where the transaction model in dv/model is importable, each
 case is also run through it and any disagreement stops the generator.
 
-Usage: gen_chol_vectors.py --out DIR [--seed N]
-Writes DIR/chol_prod.txt and DIR/chol_proof.txt.
+Usage: gen_chol_vectors.py --out DIR [--seed N] [--sizes LIST]
+Writes DIR/chol_<size>.txt for each size: the production and proof sizes,
+and the two layout sizes, an 8-element subarray (sub8) and 4 lanes with
+64 angles (subst).
 """
 
 import argparse
@@ -23,6 +25,8 @@ import sys
 SIZES = {
     "prod": dict(m=16, lanes=8, angles=128),
     "proof": dict(m=4, lanes=2, angles=8),
+    "sub8": dict(m=8, lanes=8, angles=128),
+    "subst": dict(m=16, lanes=4, angles=64),
 }
 
 SENTINEL = 0xC0DE
@@ -307,10 +311,15 @@ def model_check(case, result, size):
     sys.dont_write_bytecode = True
     try:
         from hakea import request as model_request
-        from hakea.params import PRODUCTION, PROOF
+        from hakea.params import PRODUCTION, PROOF, Params
     except Exception as error:  # the model is optional here
         return "model not importable ({})".format(error)
-    params = PRODUCTION if size == "prod" else PROOF
+    dims = SIZES[size]
+    if size == "proof":
+        params = PROOF
+    else:
+        params = Params(row_len=PRODUCTION.row_len, sub_len=dims["m"], lanes=dims["lanes"],
+                        angles=dims["angles"], queue_depth=PRODUCTION.queue_depth)
     m = params.sub_len
     matrix = [[None] * m for _ in range(m)]
     for (r, c), value in case["matrix"].items():
@@ -559,7 +568,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=20240611)
-    parser.add_argument("--sizes", default="proof,prod")
+    parser.add_argument("--sizes", default="proof,prod,sub8,subst")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     for size in args.sizes.split(","):

@@ -10,6 +10,7 @@ module tb_chol;
   localparam int unsigned P = HK_SUB_PERIOD;
   localparam int unsigned SLOTS = HK_ELEMS_PER_LANE;
   localparam int unsigned UPPER = M * (M - 1) / 2;
+  localparam int unsigned FACTOR_AW = (UPPER > 1) ? $clog2(UPPER) : 1;
   localparam int unsigned COL = HK_CHOL_COL_CYCLES;
   localparam int unsigned HANDOVER = HK_COV_CYCLES + HK_FB_CYCLES;
   localparam int unsigned RELEASE_AT = HK_CHOL_CYCLES + HK_SUB_ISSUE;
@@ -21,6 +22,11 @@ module tb_chol;
   localparam string VECTOR_FILE = "chol_proof.txt";
 `else
   localparam string VECTOR_FILE = "chol_prod.txt";
+`endif
+`ifdef TB_CHOL_SUBST_ONLY
+  localparam bit SUBST_ONLY = 1'b1;
+`else
+  localparam bit SUBST_ONLY = 1'b0;
 `endif
 
   typedef enum int unsigned {
@@ -55,6 +61,43 @@ module tb_chol;
   logic den_last;
   chol_ctx_t den_ctx;
 
+`ifdef TB_CHOL_SUBST_ONLY
+  // The factor part needs eight lanes at a 16-element subarray, so this
+  // build runs hk_chol_subst alone. The bench holds the factor store and the
+  // pivot pairs with the model's values, and starts the substitution in the
+  // cycle in which hk_chol would.
+  logic                        subst_start;
+  int unsigned                 subst_wait;
+  logic                        factor_re;
+  logic        [FACTOR_AW-1:0] factor_raddr;
+  cf16_t                       factor_rdata;
+  cf16_t       [        M-1:0] pivot;
+
+  hk_chol_subst dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .start_i        (subst_start),
+      .release_o      (lanes_release),
+      .pivot_i        (pivot),
+      .factor_re_o    (factor_re),
+      .factor_raddr_o (factor_raddr),
+      .factor_rdata_i (factor_rdata),
+      .steer_rd_en_o  (steer_rd_en),
+      .steer_rd_addr_o(steer_rd_addr),
+      .steer_rdata_i  (steer_rdata),
+      .lane_op_o      (chol_op),
+      .lane_res_i     (lane_res),
+      .den_valid_o    (den_valid),
+      .den_o          (den),
+      .den_chain_o    (den_chain),
+      .den_last_o     (den_last)
+  );
+
+  assign lane_left = '0;
+  assign store_req = '0;
+  assign sfu_req   = '0;
+  assign den_ctx   = '0;
+`else
   hk_chol dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -79,6 +122,7 @@ module tb_chol;
       .den_last_o     (den_last),
       .den_ctx_o      (den_ctx)
   );
+`endif
 
   hk_cfma u_lanes (
       .clk_i    (clk),
@@ -295,6 +339,9 @@ module tb_chol;
 
   assign sfu_res_valid = sfu_valid_pipe[HK_SFU_LAT-1];
   assign sfu_res = sfu_res_valid ? sfu_value_pipe[HK_SFU_LAT-1] : 32'hdead_beef;
+`elsif TB_CHOL_SUBST_ONLY
+  assign sfu_res_valid = 1'b0;
+  assign sfu_res = '0;
 `else
   hk_sfu u_sfu (
       .clk_i           (clk),
@@ -338,6 +385,26 @@ module tb_chol;
     end
   end
 
+`ifdef TB_CHOL_SUBST_ONLY
+  // substitution start, the factor store and the pivot pairs of hk_chol
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) subst_wait <= 0;
+    else if (chol_start) subst_wait <= HK_CHOL_CYCLES - 3;
+    else if (subst_wait != 0) subst_wait <= subst_wait - 1;
+  end
+
+  assign subst_start = subst_wait == 1;
+
+  // one cycle of read latency, and the word holds between reads
+  always @(posedge clk) begin
+    if (factor_re) factor_rdata <= exp_upper[factor_raddr];
+  end
+
+  always_comb begin
+    for (int unsigned j = 0; j < M; j++) pivot[j] = exp_pair[j];
+  end
+
+`endif
   // ---------------------------------------------------------------------------
   // MONITORS
   // ---------------------------------------------------------------------------
@@ -360,8 +427,10 @@ module tb_chol;
       left_model <= '0;
     end else begin
       // countdown
-      check(lane_left == left_model, $sformatf("lane_left %0d expected %0d", lane_left, left_model
-            ));
+      if (!SUBST_ONLY) begin
+        check(lane_left == left_model, $sformatf("lane_left %0d expected %0d", lane_left, left_model
+              ));
+      end
       if (lane_start) left_model <= HK_COUNT_W'(HK_LANE_WORK);
       else if (left_model != 0) left_model <= left_model - 1'b1;
     end
@@ -399,6 +468,7 @@ module tb_chol;
         op = chol_op[lane];
         if (tau < longint'(HK_CHOL_CYCLES)) begin
           if (op.valid) begin
+            check(!SUBST_ONLY, "substitution issue in the Cholesky phase");
             check(tau >= 1, "lane operation in the start cycle");
             check(op.owner == OWN_CHOL, "lane operation without the Cholesky owner");
             if (op.opc == LOP_SCALE2) begin
@@ -531,13 +601,15 @@ module tb_chol;
                 exp_den[lane*C+den_chain]
                 ));
         end
-        check(den_ctx.req.flags == exp_flags, $sformatf(
-              "flags %02h expected %02h", den_ctx.req.flags, exp_flags));
-        check(
-            den_ctx.floor == case_floor && den_ctx.scale_exp == case_scale_exp &&
-              den_ctx.req.tag == case_tag && den_ctx.req.cell_idx == case_cell &&
-              den_ctx.req.lambda == case_lambda,
-            "context not carried");
+        if (!SUBST_ONLY) begin
+          check(den_ctx.req.flags == exp_flags, $sformatf(
+                "flags %02h expected %02h", den_ctx.req.flags, exp_flags));
+          check(
+              den_ctx.floor == case_floor && den_ctx.scale_exp == case_scale_exp &&
+                den_ctx.req.tag == case_tag && den_ctx.req.cell_idx == case_cell &&
+                den_ctx.req.lambda == case_lambda,
+              "context not carried");
+        end
         dens_seen++;
       end else begin
         check(!den_last, "den_last without den_valid");
@@ -545,17 +617,20 @@ module tb_chol;
 
       if (den_last) begin
         check(dens_seen == C, "denominator count");
-        check(sfu_requests == M && rsqrt_back == M, "rsqrt count");
         check(releases == 1, "release count");
-        for (int unsigned j = 0; j + 1 < M; j++) begin
-          check(scale_ops[j] == M - 1 - j, $sformatf("column %0d has %0d scales", j, scale_ops[j]));
-        end
-        check(update_ops == (M - 1) * M * (M + 1) / 6, $sformatf("%0d trailing updates", update_ops
-              ));
         check(subst_ops == A * HK_SUB_STEPS, $sformatf("%0d substitution issues", subst_ops));
-        for (int unsigned k = 0; k < E; k++) begin
-          check(write_count[k] == elem_row[k], $sformatf(
-                "element %0d written %0d times", k, write_count[k]));
+        if (!SUBST_ONLY) begin
+          check(sfu_requests == M && rsqrt_back == M, "rsqrt count");
+          for (int unsigned j = 0; j + 1 < M; j++) begin
+            check(scale_ops[j] == M - 1 - j, $sformatf("column %0d has %0d scales", j, scale_ops[j]
+                  ));
+          end
+          check(update_ops == (M - 1) * M * (M + 1) / 6, $sformatf(
+                "%0d trailing updates", update_ops));
+          for (int unsigned k = 0; k < E; k++) begin
+            check(write_count[k] == elem_row[k], $sformatf(
+                  "element %0d written %0d times", k, write_count[k]));
+          end
         end
         case_done = 1'b1;
         active = 1'b0;
@@ -643,6 +718,7 @@ module tb_chol;
 
   initial begin
     string dir;
+    string file;
     string path;
     int unsigned sizes[3];
     int unsigned factor_reset_case;
@@ -666,7 +742,8 @@ module tb_chol;
       $dumpvars();
     end
     if (!$value$plusargs("chol_vectors=%s", dir)) dir = "build/vectors/chol";
-    path = {dir, "/", VECTOR_FILE};
+    if (!$value$plusargs("chol_file=%s", file)) file = VECTOR_FILE;
+    path = {dir, "/", file};
     file_handle = $fopen(path, "r");
     if (file_handle == 0) begin
       $display("TEST FAILED");
@@ -718,9 +795,15 @@ module tb_chol;
     wait_done();
 
     repeat (20) @(posedge clk);
-    $display(
-        "MEASURED chol cases %0d, Cholesky %0d cycles (column %0d), release at %0d, last denominator at %0d",
-        completed, HK_CHOL_CYCLES, COL, RELEASE_AT, DEN_LAST_AT);
+    if (SUBST_ONLY) begin
+      $display(
+          "MEASURED chol substitution alone, cases %0d, release at %0d, last denominator at %0d",
+          completed, RELEASE_AT, DEN_LAST_AT);
+    end else begin
+      $display(
+          "MEASURED chol cases %0d, Cholesky %0d cycles (column %0d), release at %0d, last denominator at %0d",
+          completed, HK_CHOL_CYCLES, COL, RELEASE_AT, DEN_LAST_AT);
+    end
     $display("checks %0d errors %0d", checks, errors);
     if (errors == 0 && checks > 0 && completed == case_count) begin
       $display("TEST PASSED");
