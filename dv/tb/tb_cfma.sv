@@ -5,7 +5,8 @@ module tb_cfma;
   localparam int unsigned RING = 8;
   localparam int unsigned FILES = 3;
   localparam int unsigned MAX_REPORTS = 20;
-  localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
+  // the vector sets take eight times the cycles on one lane
+  localparam int unsigned WATCHDOG_CYCLES = 16_000_000 / HK_LANES;
   localparam int unsigned RESET_TRAFFIC_CYCLES = 40;
   localparam int unsigned RESET_CYCLES = 3;
 
