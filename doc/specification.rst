@@ -64,9 +64,12 @@ message where one is broken:
 
 The units also check their own schedules, so not every size that keeps
 these rules builds. ``hk_chol_factor`` refuses ``M = 4`` with eight lanes,
-for example. Only the production and proof sizes are simulated, except
-for ``hk_iqc`` and the register block, which ``iqc_two`` and
-``ctl_channels`` also run with two channels.
+for example. Besides the production and proof sizes, the tests run the
+reduced sizes at which ``make pnr`` lays out units: ``hk_iqc`` and the
+register block with two channels (``iqc_two``, ``ctl_channels``),
+``hk_cfma`` with one lane (``cfma_one``), ``hk_cov`` and ``hk_chol`` with
+an 8-element subarray (``cov_sub8``, ``chol_sub8``), and
+``hk_chol_subst`` alone with four lanes and 64 angles (``chol_subst``).
 
 Conventions
 -----------

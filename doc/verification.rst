@@ -227,6 +227,25 @@ use the model's files.
      - the ``iqc`` bench built with ``HK_LAYOUT_CHANNELS=2``, where in-order
        frames raise no sequence error, windows complete and sets swap, and a
        skipped or unbuilt channel is flagged
+   * - ``cfma_one``
+     - the ``cfma`` bench and vector files with ``HK_LAYOUT_LANES=1``, the
+       layout size of ``hk_cfma``
+   * - ``cov_sub8``
+     - the ``cov`` bench with ``HK_LAYOUT_SUB_LEN=8``, the layout size of
+       ``hk_cov``, on the cases of ``cov`` written for that subarray
+   * - ``chol_sub8``
+     - the ``chol`` bench with ``HK_LAYOUT_SUB_LEN=8``, the layout size of
+       ``hk_chol_factor``, on the whole of ``hk_chol`` with cases of that
+       size
+   * - ``chol_subst``
+     - ``hk_chol_subst`` alone in the ``chol`` bench with
+       ``HK_LAYOUT_LANES=4`` and ``HK_LAYOUT_ANGLES=64``, its layout size.
+       The factor part does not build with four lanes at a 16-element
+       subarray, so the bench holds the factor store and the pivot pairs
+       with the model's values and starts the substitution in the cycle
+       ``hk_chol`` would. Every substitution issue, the release and every
+       denominator are checked, the flags and context that ``hk_chol`` adds
+       are not
    * - ``model``
      - self-test of the model against SoftFloat and exact checks
    * - ``top``, ``top_stress``, ``top_proof``
@@ -305,6 +324,14 @@ use the model's files.
        solve swaps the first set and leaves the second pending without
        overrun, and a later one swaps the second after its overrun
        (interface, Where requests meet)
+
+Every design that ``make pnr`` lays out is simulated at its layout
+defines: ``hk_iqc`` by ``iqc_two``, ``hk_cfma`` by ``cfma_one``, ``hk_cov``
+by ``cov_sub8``, ``hk_chol_factor`` by ``chol_sub8``, ``hk_chol_subst`` by
+``chol_subst``, ``hk_chol`` at the proof size by ``chol_proof``, and the
+units laid out at production size by their own unit tests. The layout-size
+vectors come from the same generators at that size, and the generators of
+``cov`` and ``chol`` stop when the model disagrees with any case.
 
 The top-level programs of one size are built once. ``hk_tb_production``
 and ``hk_tb_proof_size`` in ``dv/tb/top/`` each hold the testbench
@@ -1167,7 +1194,8 @@ with an assertion error.
      - Bound in
      - Simulation form
    * - ``fv_cfma_check``
-     - ``cfma``, ``chol``, ``chol_proof``, ``cov_lanes``, top-level tests
+     - ``cfma``, ``cfma_one``, ``chol``, ``chol_proof``, ``chol_sub8``,
+       ``chol_subst``, ``cov_lanes``, top-level tests
      - as proved
    * - ``fv_iqc_check``
      - ``iqc``, ``iqc_two``, top-level tests
@@ -1175,7 +1203,7 @@ with an assertion error.
        host selects, where the proof watches one free channel held on
        ``coef_sel_i``
    * - ``fv_cov_check``
-     - ``cov``, ``cov_proof``, ``cov_lanes``, top-level tests
+     - ``cov``, ``cov_proof``, ``cov_sub8``, ``cov_lanes``, top-level tests
      - watches every element of every request, where the proof watches one
        free element
    * - ``fv_ctl_check``
@@ -1184,7 +1212,7 @@ with an assertion error.
        among the next pushes each time it is popped, where the proof holds
        one free push
    * - ``fv_chol_check``
-     - ``chol``, ``chol_proof``, top-level tests
+     - ``chol``, ``chol_proof``, ``chol_sub8``, top-level tests
      - as proved
    * - ``fv_snap_check``
      - ``snap``, ``snap_proof``, top-level tests
