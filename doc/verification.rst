@@ -243,9 +243,9 @@ use the model's files.
        The factor part does not build with four lanes at a 16-element
        subarray, so the bench holds the factor store and the pivot pairs
        with the model's values and starts the substitution in the cycle
-       ``hk_chol`` would. Every substitution issue, the release and every
-       denominator are checked, the flags and context that ``hk_chol`` adds
-       are not
+       ``hk_chol`` would. It checks every substitution issue, the release
+       and every denominator, but not the flags and context that
+       ``hk_chol`` adds
    * - ``model``
      - self-test of the model against SoftFloat and exact checks
    * - ``top``, ``top_stress``, ``top_proof``
