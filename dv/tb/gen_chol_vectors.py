@@ -4,8 +4,9 @@
 The reference below is written from the specification sections "Lane
 arithmetic", "Cholesky factorization" and "Forward substitution". Every
 fused operation is evaluated on exact integers in units of 2^-149 and
-rounded once. Where the transaction model in dv/model is importable, each
-case is also run through it and any disagreement stops the generator.
+rounded once. Each case is also run through the transaction model in
+dv/model, and a disagreement or a model that cannot be imported stops the
+generator.
 
 Usage: gen_chol_vectors.py --out DIR [--seed N] [--sizes LIST]
 Writes DIR/chol_<size>.txt for each size: the production and proof sizes,
@@ -305,15 +306,15 @@ def substitute(upper, pairs, w, m):
 # CROSS-CHECK AGAINST THE TRANSACTION MODEL
 
 def model_check(case, result, size):
-    """Compare with dv/model where it can be imported. Returns a note."""
+    """Compare with dv/model. Returns a note."""
     here = os.path.dirname(os.path.abspath(__file__))
     sys.path.insert(0, os.path.join(here, "..", "model"))
     sys.dont_write_bytecode = True
     try:
         from hakea import request as model_request
         from hakea.params import PRODUCTION, PROOF, Params
-    except Exception as error:  # the model is optional here
-        return "model not importable ({})".format(error)
+    except ImportError as error:
+        raise SystemExit("model not importable ({})".format(error))
     dims = SIZES[size]
     if size == "proof":
         params = PROOF
