@@ -4,11 +4,14 @@
 The reference below is written from the specification sections "Lane
 arithmetic", "Cholesky factorization" and "Forward substitution". Every
 fused operation is evaluated on exact integers in units of 2^-149 and
-rounded once. Where the transaction model in dv/model is importable, each
-case is also run through it and any disagreement stops the generator.
+rounded once. Each case is also run through the transaction model in
+dv/model, and a disagreement or a model that cannot be imported stops the
+generator.
 
-Usage: gen_chol_vectors.py --out DIR [--seed N]
-Writes DIR/chol_prod.txt and DIR/chol_proof.txt.
+Usage: gen_chol_vectors.py --out DIR [--seed N] [--sizes LIST]
+Writes DIR/chol_<size>.txt for each size: the production and proof sizes,
+and the two layout sizes, an 8-element subarray (sub8) and 4 lanes with
+64 angles (subst).
 """
 
 import argparse
@@ -23,6 +26,8 @@ import sys
 SIZES = {
     "prod": dict(m=16, lanes=8, angles=128),
     "proof": dict(m=4, lanes=2, angles=8),
+    "sub8": dict(m=8, lanes=8, angles=128),
+    "subst": dict(m=16, lanes=4, angles=64),
 }
 
 SENTINEL = 0xC0DE
@@ -301,16 +306,21 @@ def substitute(upper, pairs, w, m):
 # CROSS-CHECK AGAINST THE TRANSACTION MODEL
 
 def model_check(case, result, size):
-    """Compare with dv/model where it can be imported. Returns a note."""
+    """Compare with dv/model. Returns a note."""
     here = os.path.dirname(os.path.abspath(__file__))
     sys.path.insert(0, os.path.join(here, "..", "model"))
     sys.dont_write_bytecode = True
     try:
         from hakea import request as model_request
-        from hakea.params import PRODUCTION, PROOF
-    except Exception as error:  # the model is optional here
-        return "model not importable ({})".format(error)
-    params = PRODUCTION if size == "prod" else PROOF
+        from hakea.params import PRODUCTION, PROOF, Params
+    except ImportError as error:
+        raise SystemExit("model not importable ({})".format(error))
+    dims = SIZES[size]
+    if size == "proof":
+        params = PROOF
+    else:
+        params = Params(row_len=PRODUCTION.row_len, sub_len=dims["m"], lanes=dims["lanes"],
+                        angles=dims["angles"], queue_depth=PRODUCTION.queue_depth)
     m = params.sub_len
     matrix = [[None] * m for _ in range(m)]
     for (r, c), value in case["matrix"].items():
@@ -559,7 +569,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=20240611)
-    parser.add_argument("--sizes", default="proof,prod")
+    parser.add_argument("--sizes", default="proof,prod,sub8,subst")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     for size in args.sizes.split(","):
