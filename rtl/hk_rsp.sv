@@ -2,68 +2,68 @@
 module hk_rsp
   import hk_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
     // APB4 TARGET
-    input  logic                           psel_i,
-    input  logic                           penable_i,
-    input  logic                           pwrite_i,
-    input  logic [      HK_APB_ADDR_W-1:0] paddr_i,
-    input  logic [                   31:0] pwdata_i,
-    input  logic [                    3:0] pstrb_i,
-    input  logic [                    2:0] pprot_i,
-    output logic [                   31:0] prdata_o,
-    output logic                           pready_o,
-    output logic                           pslverr_o,
+    input  logic                      psel_i,
+    input  logic                      penable_i,
+    input  logic                      pwrite_i,
+    input  logic [ HK_APB_ADDR_W-1:0] paddr_i,
+    input  logic [              31:0] pwdata_i,
+    input  logic [               3:0] pstrb_i,
+    input  logic [               2:0] pprot_i,
+    output logic [              31:0] prdata_o,
+    output logic                      pready_o,
+    output logic                      pslverr_o,
     // AXI4 MANAGER
-    output logic                           m_axi_arvalid_o,
-    input  logic                           m_axi_arready_i,
-    output logic [        HK_AXI_ID_W-1:0] m_axi_arid_o,
-    output logic [          HK_ADDR_W-1:0] m_axi_araddr_o,
-    output logic [                    7:0] m_axi_arlen_o,
-    output logic [                    2:0] m_axi_arsize_o,
-    output logic [                    1:0] m_axi_arburst_o,
-    output logic                           m_axi_arlock_o,
-    output logic [                    3:0] m_axi_arcache_o,
-    output logic [                    2:0] m_axi_arprot_o,
-    input  logic                           m_axi_rvalid_i,
-    output logic                           m_axi_rready_o,
-    input  logic [        HK_AXI_ID_W-1:0] m_axi_rid_i,
-    input  logic [      HK_AXI_DATA_W-1:0] m_axi_rdata_i,
-    input  logic [                    1:0] m_axi_rresp_i,
-    input  logic                           m_axi_rlast_i,
-    output logic                           m_axi_awvalid_o,
-    input  logic                           m_axi_awready_i,
-    output logic [        HK_AXI_ID_W-1:0] m_axi_awid_o,
-    output logic [          HK_ADDR_W-1:0] m_axi_awaddr_o,
-    output logic [                    7:0] m_axi_awlen_o,
-    output logic [                    2:0] m_axi_awsize_o,
-    output logic [                    1:0] m_axi_awburst_o,
-    output logic                           m_axi_awlock_o,
-    output logic [                    3:0] m_axi_awcache_o,
-    output logic [                    2:0] m_axi_awprot_o,
-    output logic                           m_axi_wvalid_o,
-    input  logic                           m_axi_wready_i,
-    output logic [      HK_AXI_DATA_W-1:0] m_axi_wdata_o,
-    output logic [      HK_AXI_STRB_W-1:0] m_axi_wstrb_o,
-    output logic                           m_axi_wlast_o,
-    input  logic                           m_axi_bvalid_i,
-    output logic                           m_axi_bready_o,
-    input  logic [        HK_AXI_ID_W-1:0] m_axi_bid_i,
-    input  logic [                    1:0] m_axi_bresp_i,
+    output logic                      m_axi_arvalid_o,
+    input  logic                      m_axi_arready_i,
+    output logic [   HK_AXI_ID_W-1:0] m_axi_arid_o,
+    output logic [     HK_ADDR_W-1:0] m_axi_araddr_o,
+    output logic [               7:0] m_axi_arlen_o,
+    output logic [               2:0] m_axi_arsize_o,
+    output logic [               1:0] m_axi_arburst_o,
+    output logic                      m_axi_arlock_o,
+    output logic [               3:0] m_axi_arcache_o,
+    output logic [               2:0] m_axi_arprot_o,
+    input  logic                      m_axi_rvalid_i,
+    output logic                      m_axi_rready_o,
+    input  logic [   HK_AXI_ID_W-1:0] m_axi_rid_i,
+    input  logic [ HK_AXI_DATA_W-1:0] m_axi_rdata_i,
+    input  logic [               1:0] m_axi_rresp_i,
+    input  logic                      m_axi_rlast_i,
+    output logic                      m_axi_awvalid_o,
+    input  logic                      m_axi_awready_i,
+    output logic [   HK_AXI_ID_W-1:0] m_axi_awid_o,
+    output logic [     HK_ADDR_W-1:0] m_axi_awaddr_o,
+    output logic [               7:0] m_axi_awlen_o,
+    output logic [               2:0] m_axi_awsize_o,
+    output logic [               1:0] m_axi_awburst_o,
+    output logic                      m_axi_awlock_o,
+    output logic [               3:0] m_axi_awcache_o,
+    output logic [               2:0] m_axi_awprot_o,
+    output logic                      m_axi_wvalid_o,
+    input  logic                      m_axi_wready_i,
+    output logic [ HK_AXI_DATA_W-1:0] m_axi_wdata_o,
+    output logic [ HK_AXI_STRB_W-1:0] m_axi_wstrb_o,
+    output logic                      m_axi_wlast_o,
+    input  logic                      m_axi_bvalid_i,
+    output logic                      m_axi_bready_o,
+    input  logic [   HK_AXI_ID_W-1:0] m_axi_bid_i,
+    input  logic [               1:0] m_axi_bresp_i,
     // ADC INGEST
-    input  logic                           adc_valid_i,
-    input  logic [          HK_CHAN_W-1:0] adc_channel_i,
-    input  logic [        HK_SAMPLE_W-1:0] adc_i_i,
-    input  logic [        HK_SAMPLE_W-1:0] adc_q_i,
-    input  logic                           adc_chirp_i,
+    input  logic                      adc_valid_i,
+    input  logic [     HK_CHAN_W-1:0] adc_channel_i,
+    input  logic [   HK_SAMPLE_W-1:0] adc_i_i,
+    input  logic [   HK_SAMPLE_W-1:0] adc_q_i,
+    input  logic                      adc_chirp_i,
     // CORRECTED STREAM
-    output logic                           m_axis_tvalid_o,
-    input  logic                           m_axis_tready_i,
-    output logic [      2*HK_SAMPLE_W-1:0] m_axis_tdata_o,
-    output logic [     HK_AXIS_USER_W-1:0] m_axis_tuser_o,
+    output logic                      m_axis_tvalid_o,
+    input  logic                      m_axis_tready_i,
+    output logic [ 2*HK_SAMPLE_W-1:0] m_axis_tdata_o,
+    output logic [HK_AXIS_USER_W-1:0] m_axis_tuser_o,
     // INTERRUPT
-    output logic                           irq_o
+    output logic                      irq_o
 );
 
   // ---------------------------------------------------------------------------
@@ -81,71 +81,71 @@ module hk_rsp
   // INTERNAL NETS
   // ---------------------------------------------------------------------------
   // queue and tables
-  logic                                     req_valid;
-  req_desc_t                                req_head;
-  logic                                     req_pop;
-  tab_req_t                                 tab_req;
-  logic        [                      31:0] cal_rdata;
-  logic        [                      31:0] steer_rdata;
+  logic                            req_valid;
+  req_desc_t                       req_head;
+  logic                            req_pop;
+  tab_req_t                        tab_req;
+  logic          [           31:0] cal_rdata;
+  logic          [           31:0] steer_rdata;
 
   // row hand-over
-  logic                                     row_valid;
-  req_ctx_t                                 row_ctx;
-  logic                                     row_take;
-  logic                                     win_shift;
-  cf16_t       [            HK_SUB_LEN-1:0] win;
-  logic                                     row_done;
+  logic                            row_valid;
+  req_ctx_t                        row_ctx;
+  logic                            row_take;
+  logic                            win_shift;
+  cf16_t         [ HK_SUB_LEN-1:0] win;
+  logic                            row_done;
 
   // credits and results
-  logic                                     credit_ok;
-  logic                                     credit_take;
-  logic                                     res_valid;
-  result_t                                  res;
+  logic                            credit_ok;
+  logic                            credit_take;
+  logic                            res_valid;
+  result_t                         res;
 
   // lanes
-  lane_op_t    [              HK_LANES-1:0] cov_op;
-  lane_op_t    [              HK_LANES-1:0] chol_op;
-  lane_res_t   [              HK_LANES-1:0] lane_res;
-  logic                                     lane_start;
-  logic                                     lanes_release;
-  logic        [            HK_COUNT_W-1:0] lane_left;
+  lane_op_t      [   HK_LANES-1:0] cov_op;
+  lane_op_t      [   HK_LANES-1:0] chol_op;
+  lane_res_t     [   HK_LANES-1:0] lane_res;
+  logic                            lane_start;
+  logic                            lanes_release;
+  logic          [ HK_COUNT_W-1:0] lane_left;
 
   // cholesky
-  logic                                     chol_start;
-  chol_ctx_t                                chol_ctx;
-  store_req_t  [              HK_LANES-1:0] chol_store;
-  cf32_t       [              HK_LANES-1:0] chol_store_rdata;
-  logic                                     steer_rd_en;
-  logic        [           HK_STEER_AW-1:0] steer_rd_addr;
-  cf16_t       [              HK_LANES-1:0] steer_lane_rdata;
-  logic                                     den_valid;
-  f32_t        [              HK_LANES-1:0] den;
-  logic        [            HK_CHAIN_W-1:0] den_chain;
-  logic                                     den_last;
-  chol_ctx_t                                den_ctx;
+  logic                            chol_start;
+  chol_ctx_t                       chol_ctx;
+  store_req_t    [   HK_LANES-1:0] chol_store;
+  cf32_t         [   HK_LANES-1:0] chol_store_rdata;
+  logic                            steer_rd_en;
+  logic          [HK_STEER_AW-1:0] steer_rd_addr;
+  cf16_t         [   HK_LANES-1:0] steer_lane_rdata;
+  logic                            den_valid;
+  f32_t          [   HK_LANES-1:0] den;
+  logic          [ HK_CHAIN_W-1:0] den_chain;
+  logic                            den_last;
+  chol_ctx_t                       den_ctx;
 
   // special functions
-  sfu_req_t                                 sfu_chol_req;
-  sfu_req_t                                 sfu_spec_req;
-  logic                                     sfu_chol_valid;
-  logic                                     sfu_spec_valid;
-  f32_t                                     sfu_res;
+  sfu_req_t                        sfu_chol_req;
+  sfu_req_t                        sfu_spec_req;
+  logic                            sfu_chol_valid;
+  logic                            sfu_spec_valid;
+  f32_t                            sfu_res;
 
   // corrector
-  iqc_cfg_t                                 iqc_cfg;
-  iqc_evt_t                                 iqc_evt;
-  iqc_reject_e [           HK_CHANNELS-1:0] iqc_reject;
-  logic                                     iqc_pending;
-  logic        [             HK_CHAN_W-1:0] iqc_coef_sel;
-  iqc_coef_t                                iqc_coef;
-  logic                                     solve_start;
-  logic        [             HK_WLOG_W-1:0] solve_wlog;
-  logic        [             HK_CHAN_W-1:0] solve_chan;
-  iqc_sums_t                                solve_sums;
-  logic                                     solve_valid;
-  iqc_solution_t                            solution;
-  logic                                     solve_done;
-  logic                                     solve_busy;
+  iqc_cfg_t                        iqc_cfg;
+  iqc_evt_t                        iqc_evt;
+  iqc_reject_e   [HK_CHANNELS-1:0] iqc_reject;
+  logic                            iqc_pending;
+  logic          [  HK_CHAN_W-1:0] iqc_coef_sel;
+  iqc_coef_t                       iqc_coef;
+  logic                            solve_start;
+  logic          [  HK_WLOG_W-1:0] solve_wlog;
+  logic          [  HK_CHAN_W-1:0] solve_chan;
+  iqc_sums_t                       solve_sums;
+  logic                            solve_valid;
+  iqc_solution_t                   solution;
+  logic                            solve_done;
+  logic                            solve_busy;
 
   // ---------------------------------------------------------------------------
   // REGISTER BLOCK
