@@ -66,8 +66,8 @@ package hk_pkg;
   // ---------------------------------------------------------------------------
   // CYCLE BUDGET
   // ---------------------------------------------------------------------------
-  // Every phase length below is static. The units assert that they keep them,
-  // and the latency bound of the specification is built from them.
+  // Every phase length below is static, and each unit asserts that it keeps
+  // its own. The latency bound is their sum.
   localparam int unsigned HK_FETCH_LEAD = 192;
   localparam int unsigned HK_CAL_CYCLES = HK_ROW_LEN * 3 / 4 + 10;  // last R beat to row ready
   localparam int unsigned HK_COV_ISSUE = HK_SNAPSHOTS * HK_COV_PERIOD;
@@ -193,7 +193,7 @@ package hk_pkg;
   // LANE OPERATION FORMAT
   // ---------------------------------------------------------------------------
   // Each lane computes RNE32(s1*a*b + s2*c*d + e) per real part. The opcode
-  // picks a, b, c, d and the signs from x, y and e as the specification lists.
+  // picks a, b, c, d and the signs from x, y and e.
   typedef enum logic [2:0] {
     LOP_MAC    = 3'd0,  // e + x*y
     LOP_MACC   = 3'd1,  // e + x*conj(y)
