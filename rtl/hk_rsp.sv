@@ -66,6 +66,8 @@ module hk_rsp
     output logic                      irq_o
 );
 
+  `include "hk_assert.svh"
+
   // ---------------------------------------------------------------------------
   // RESET
   // ---------------------------------------------------------------------------
@@ -363,5 +365,27 @@ module hk_rsp
       .solve_done_i   (solve_done),
       .solve_busy_i   (solve_busy)
   );
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  // A row is fetched only when the lanes have at most HK_FETCH_LEAD cycles of
+  // work left, so once ready it waits no longer than that for a covariance
+  // start while a result credit is free.
+`ifndef SYNTHESIS
+  logic [HK_COUNT_W-1:0] row_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      row_wait_q <= '0;
+    end else if (!row_valid || row_take) begin
+      row_wait_q <= '0;
+    end else if (credit_ok && row_wait_q != '1) begin
+      row_wait_q <= row_wait_q + 1'b1;
+    end
+  end
+
+  `HK_ASSERT_CLK(RowWaitBounded, clk_i, rst_sync_n, row_wait_q <= HK_COUNT_W'(HK_FETCH_LEAD))
+`endif
 
 endmodule
