@@ -43,6 +43,8 @@ module hk_snap_reader
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [HK_ADDR_W-1:0] BURST_STRIDE = HK_BURST_BYTES;
+  localparam int unsigned ROW_ALIGN_W = $clog2(HK_ROW_ALIGN);
+  localparam int unsigned BURST_ALIGN_W = $clog2(HK_BURST_BYTES);
 
   logic                     active_q;
   logic [      BURST_W-1:0] bursts_q;
@@ -180,6 +182,9 @@ module hk_snap_reader
   `HK_ASSERT(RId, r_fire |-> m_axi_rid_i == HK_AXI_ID)
   `HK_ASSERT(RLast, r_fire |-> m_axi_rlast_i == (beat_in_burst == IN_BURST_W'(HK_BURST_BEATS - 1)))
   `HK_ASSERT(RreadyWhileReading, reads_q != '0 |-> m_axi_rready_o)
+  // the push rule aligns every row, so no burst crosses a 4 KB boundary
+  `HK_ASSERT(RowAligned, start_i |-> addr_i[ROW_ALIGN_W-1:0] == '0)
+  `HK_ASSERT(BurstAligned, m_axi_arvalid_o |-> m_axi_araddr_o[BURST_ALIGN_W-1:0] == '0)
 
   `HK_COVER(SnapReadError, r_fire && m_axi_rresp_i != RESP_OKAY)
 
