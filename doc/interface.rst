@@ -199,6 +199,7 @@ cycle and takes one wait state.
      - WO
      - 
      - bits 15:0 cell, bits 31:16 ``lambda`` (binary16). Writing pushes.
+       Reads return 0.
    * - 0x01C
      - ``REQ_TAG``
      - RO
@@ -376,7 +377,10 @@ Results
 Each request writes one 32-byte record into the ring at
 ``RING_BASE + 32 * (n mod 2^RING_LOG)``, where ``n`` counts the records
 issued since reset. Records leave in tag order. The writer waits while
-``n - RING_RD`` (modulo 2^16) is ``2^RING_LOG`` or more. ``RING_WR``
+``n - RING_RD`` (modulo 2^16) is ``2^RING_LOG`` or more, so a ``RING_RD``
+written ahead of ``n`` holds the writer until the host writes it back to
+``n`` or below. The writer offers the address and the data of a record
+together, so the data can complete before the address. ``RING_WR``
 advances when a record's write response arrives, whatever the response. A
 response other than OKAY sets ``WRITE_ERR``.
 
