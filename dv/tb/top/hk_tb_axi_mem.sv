@@ -52,6 +52,13 @@ module hk_tb_axi_mem
   int unsigned b_valid_pct = 100;
   bit w_ready_hold = 1'b0;  // WREADY low whatever the percentage
 
+  // Orders that AXI4 lets a subordinate impose on a write. With
+  // aw_after_data AWREADY rises only once a whole burst of data waits for
+  // its address, and with w_after_address WREADY only while an address
+  // waits for its data. Never set both.
+  bit aw_after_data = 1'b0;
+  bit w_after_address = 1'b0;
+
   // Responses other than OKAY, keyed by beat address for reads and by the
   // write burst count since reset for writes.
   logic [1:0] read_resp[beat_addr_t];
@@ -330,8 +337,12 @@ module hk_tb_axi_mem
         end
       end
 
-      awready_o <= chance(aw_state, aw_ready_pct);
-      wready_o  <= !w_ready_hold && chance(w_state, w_ready_pct);
+      awready_o <= chance(
+          aw_state, aw_ready_pct
+      ) && (!aw_after_data || write_data_queue.size() > write_addr_queue.size());
+      wready_o <= !w_ready_hold && chance(
+          w_state, w_ready_pct
+      ) && (!w_after_address || write_addr_queue.size() > write_data_queue.size());
     end
   end
 

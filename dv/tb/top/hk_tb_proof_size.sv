@@ -5,10 +5,13 @@ module hk_tb_proof_size;
   // PROGRAMS
   tb_top_apb u_top_apb ();
   tb_top_arith u_top_arith ();
+  tb_top_axi_order u_top_axi_order ();
   tb_top_irq_race u_top_irq_race ();
   tb_top_queue_race u_top_queue_race ();
+  tb_top_registers u_top_registers ();
   tb_top_reset u_top_reset ();
   tb_top_ring u_top_ring ();
+  tb_top_ring_limits u_top_ring_limits ();
   tb_top_shared u_top_shared ();
   tb_iqc_top_race u_iqc_top_race ();
   tb_iqc_top_reject u_iqc_top_reject ();
@@ -27,6 +30,11 @@ module hk_tb_proof_size;
   end
 
   initial begin
+    if (!chosen("top_axi_order")) @(never);
+    u_top_axi_order.main();
+  end
+
+  initial begin
     if (!chosen("top_irq_race")) @(never);
     u_top_irq_race.main();
   end
@@ -37,6 +45,11 @@ module hk_tb_proof_size;
   end
 
   initial begin
+    if (!chosen("top_registers")) @(never);
+    u_top_registers.main();
+  end
+
+  initial begin
     if (!chosen("top_reset")) @(never);
     u_top_reset.main();
   end
@@ -44,6 +57,11 @@ module hk_tb_proof_size;
   initial begin
     if (!chosen("top_ring")) @(never);
     u_top_ring.main();
+  end
+
+  initial begin
+    if (!chosen("top_ring_limits")) @(never);
+    u_top_ring_limits.main();
   end
 
   initial begin

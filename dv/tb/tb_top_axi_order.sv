@@ -1,0 +1,223 @@
+module tb_top_axi_order;
+  import hk_pkg::*;
+  import hk_tb_pkg::*;
+
+  localparam logic [31:0] RowBase = 32'h3000_0000;
+  localparam logic [31:0] RingBase = 32'h9000_0000;
+  localparam int unsigned Stall = 3_000;  // cycles a channel is held
+
+  int unsigned group[$];  // unflagged catalog requests that share one calibration
+  int unsigned row_count = 0;
+
+  function automatic logic [31:0] next_row_addr();
+    row_count++;
+    return RowBase + 32'(row_count * 256);
+  endfunction
+
+  task automatic push_group(input int unsigned count);
+    for (int unsigned j = 0; j < count; j++) begin
+      env.push_catalog(group[(row_count+j)%group.size()], next_row_addr());
+    end
+  endtask
+
+  task automatic wait_all(input string what);
+    env.wait_records(env.accepted_rows.size(), 100_000);
+    env.check(env.expect_queue.size() == 0, $sformatf(
+              "%s: %0d records still expected", what, env.expect_queue.size()));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // WRITE ORDER CHOSEN BY THE SUBORDINATE
+  // ---------------------------------------------------------------------------
+  // AXI4 lets a subordinate wait for the whole write data before it takes
+  // the address, or for the address before it takes any data, and a
+  // manager must wait for neither (interface, AXI4 manager: the write data
+  // of a record may be offered before its address is accepted).
+  task automatic write_orders();
+    int unsigned first;
+    env.fresh_block(9);
+    env.select_cal(env.catalog[group[0]].cal);
+    env.monitor_consume = 1'b1;
+
+    env.u_mem.aw_after_data = 1'b1;
+    first = env.u_mem.write_log.size();
+    push_group(3);
+    wait_all("AWREADY only after the whole record");
+    env.u_mem.aw_after_data = 1'b0;
+    for (int unsigned k = first; k < env.u_mem.write_log.size(); k++) begin
+      env.check(env.u_mem.write_log[k].wlast_cycle < env.u_mem.write_log[k].aw_cycle, $sformatf(
+                "record %0d: WLAST in cycle %0d before AW in cycle %0d",
+                k - first,
+                env.u_mem.write_log[k].wlast_cycle,
+                env.u_mem.write_log[k].aw_cycle
+                ));
+    end
+
+    env.u_mem.w_after_address = 1'b1;
+    first = env.u_mem.write_log.size();
+    push_group(3);
+    wait_all("WREADY only after the address");
+    env.u_mem.w_after_address = 1'b0;
+    for (int unsigned k = first; k < env.u_mem.write_log.size(); k++) begin
+      env.check(env.u_mem.write_log[k].aw_cycle < env.u_mem.write_log[k].wlast_cycle, $sformatf(
+                "record %0d: AW in cycle %0d before WLAST in cycle %0d",
+                k - first,
+                env.u_mem.write_log[k].aw_cycle,
+                env.u_mem.write_log[k].wlast_cycle
+                ));
+    end
+    env.monitor_consume = 1'b0;
+    env.check_ring_wr("write orders");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // LONG STALLS ON EACH CHANNEL
+  // ---------------------------------------------------------------------------
+  // Each channel in turn is held for 3000 cycles at the point where the
+  // block waits on it. The block must keep its valid and payload (the
+  // protocol checker watches that), keep RREADY high with a read
+  // outstanding, count no record before its response, and give the
+  // model's records once the channel moves.
+  task automatic hold_channel(input int unsigned channel);
+    string names[5];
+    int unsigned wlasts;
+    int unsigned reads;
+    int unsigned ars;
+    int unsigned responses;
+    logic [31:0] ring_wr;
+    names = '{"AR", "R", "AW", "W", "B"};
+    wlasts = env.u_mem.wlast_log.size();
+    reads = env.u_mem.read_log.size();
+    ars = env.u_mem.ar_log.size();
+    responses = env.seen.size();
+    case (channel)
+      0: env.u_mem.ar_ready_pct = 0;
+      1: env.u_mem.r_valid_pct = 0;
+      2: env.u_mem.aw_ready_pct = 0;
+      3: env.u_mem.w_ready_hold = 1'b1;
+      default: env.u_mem.b_valid_pct = 0;
+    endcase
+    push_group(2);
+    case (channel)
+      0: while (!env.arvalid) @(posedge env.clk);
+      1: while (env.u_mem.ar_log.size() == ars) @(posedge env.clk);
+      2: while (!env.awvalid) @(posedge env.clk);
+      3: while (!env.wvalid) @(posedge env.clk);
+      default: while (env.u_mem.wlast_log.size() == wlasts) @(posedge env.clk);
+    endcase
+    env.cycles(Stall);
+    case (channel)
+      0:
+      env.check(env.arvalid && env.u_mem.read_log.size() == reads, $sformatf(
+                "ARREADY held %0d cycles: ARVALID %0d, %0d bursts read",
+                Stall,
+                env.arvalid,
+                env.u_mem.read_log.size() - reads
+                ));
+      1:
+      env.check(env.rready && env.u_mem.read_log.size() == reads, $sformatf(
+                "RVALID held %0d cycles: RREADY %0d, %0d bursts read",
+                Stall,
+                env.rready,
+                env.u_mem.read_log.size() - reads
+                ));
+      2:
+      env.check(env.awvalid, $sformatf("AWREADY held %0d cycles: AWVALID %0d", Stall, env.awvalid));
+      3:
+      env.check(env.wvalid && env.u_mem.wlast_log.size() == wlasts, $sformatf(
+                "WREADY held %0d cycles: WVALID %0d", Stall, env.wvalid));
+      default: ;
+    endcase
+    if (channel == 4) begin
+      env.reg_read(REG_RING_WR, ring_wr);
+      env.check(env.seen.size() == responses && ring_wr[15:0] == 16'(responses), $sformatf(
+                "BVALID held %0d cycles: RING_WR %0d, write responses %0d",
+                Stall,
+                ring_wr[15:0],
+                responses
+                ));
+    end
+    env.u_mem.set_backpressure(100);
+    env.u_mem.w_ready_hold = 1'b0;
+    wait_all({names[channel], " channel held"});
+  endtask
+
+  task automatic long_stalls();
+    env.fresh_block(9);
+    env.select_cal(env.catalog[group[0]].cal);
+    env.monitor_consume = 1'b1;
+    for (int unsigned channel = 0; channel < 5; channel++) hold_channel(channel);
+    env.monitor_consume = 1'b0;
+    env.check_ring_wr("long stalls");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RESET WITH A RECORD'S DATA ACCEPTED AND ITS ADDRESS NOT
+  // ---------------------------------------------------------------------------
+  // The subordinate holds AWREADY low, so the record's W beats are taken
+  // and its address waits. A reset there abandons it, and the block must
+  // come back at its reset values and run the next requests bit for bit.
+  task automatic reset_address_pending();
+    int unsigned wlasts;
+    int unsigned dropped;
+    env.fresh_block(9);
+    env.select_cal(env.catalog[group[0]].cal);
+    env.u_mem.aw_ready_pct = 0;
+    wlasts = env.u_mem.wlast_log.size();
+    push_group(2);
+    while (env.u_mem.wlast_log.size() == wlasts) @(posedge env.clk);
+    env.cycles(20);
+    env.check(env.awvalid, "AWVALID held after WLAST with AWREADY low");
+    env.reset_assert();
+    env.cycles(4);
+    env.u_mem.set_backpressure(100);
+    env.reset_release();
+    while (env.in_reset) @(posedge env.clk);
+    dropped = env.drop_expected();
+    env.request_epoch();
+    env.check(dropped == 2, $sformatf("reset abandoned %0d of 2 expected records", dropped));
+    env.reg_expect(REG_STATUS, 32'h0, 32'hffff_ffff, "STATUS after the reset");
+    env.reg_expect(REG_RING_WR, 32'h0, 32'hffff_ffff, "RING_WR after the reset");
+    env.reg_expect(REG_IRQ_STATUS, 32'h0, 32'hffff_ffff, "IRQ_STATUS after the reset");
+    env.cycles(300);
+    env.check(
+        env.u_mem.ar_log.size() == env.ar_base && env.u_mem.write_log.size() == env.write_base,
+        "no read or write after the reset");
+    env.setup_ring(RingBase, 9);
+    env.reg_write(REG_CTRL, 32'h1);
+    env.select_cal(env.catalog[group[0]].cal);
+    push_group(2);
+    wait_all("requests after the reset");
+    env.check(env.seen.size() == 2, $sformatf(
+              "%0d records after the reset, 2 expected", env.seen.size()));
+    env.check_ring_wr("after the reset with an address pending");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SEQUENCE
+  // ---------------------------------------------------------------------------
+  task automatic main();
+    env.u_mem.read_latency = 64;
+    env.u_mem.max_reads = HK_MAX_READS;
+    fork
+      env.record_monitor();
+    join_none
+    env.reset_block(4);
+    env.request_epoch();
+    env.run_script("host_directed", 1'b0);
+    foreach (env.catalog[k]) begin
+      if (env.catalog[k].row >= 0 && env.catalog[k].error_beat == 32'hff && record_flags(
+              env.catalog[k].bits
+          ) == 8'h00 &&
+              (group.size() == 0 || env.catalog[k].cal == env.catalog[group[0]].cal)) begin
+        group.push_back(k);
+      end
+    end
+    env.check(group.size() >= 3, $sformatf(
+              "%0d unflagged catalog requests share one calibration", group.size()));
+    write_orders();
+    long_stalls();
+    reset_address_pending();
+    env.finish();
+  endtask
+endmodule

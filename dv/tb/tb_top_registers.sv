@@ -1,0 +1,378 @@
+module tb_top_registers;
+  import hk_pkg::*;
+  import hk_tb_pkg::*;
+
+  localparam logic [31:0] RowBase = 32'h3000_0000;
+  localparam logic [31:0] RingBase = 32'h9000_0000;
+
+  int unsigned group[$];  // unflagged catalog requests that share one calibration
+  int unsigned row_count = 0;
+  reg_info_t map[$];
+
+  function automatic logic [31:0] next_row_addr();
+    row_count++;
+    return RowBase + 32'(row_count * 256);
+  endfunction
+
+  function automatic bit mapped(input logic [11:0] addr);
+    foreach (map[k]) if (map[k].addr == addr) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Push that must be refused with exactly the given causes. It sets the
+  // PUSH_ERR interrupt bit and leaves the tag and the queue alone.
+  task automatic refused_push(input logic [3:0] causes, input logic [31:0] status,
+                              input string what);
+    logic [31:0] tag_before;
+    env.reg_read(REG_REQ_TAG, tag_before);
+    env.reg_write_expect(REG_REQ_PUSH, 32'h3c00_0001, 1'b1, what);
+    env.reg_expect(REG_PUSH_ERR, {28'h0, causes}, 32'hffff_ffff, {what, ", PUSH_ERR causes"});
+    env.reg_expect(REG_IRQ_STATUS, 32'(1 << IRQ_PUSH_ERR), 32'(1 << IRQ_PUSH_ERR), {
+                   what, ", PUSH_ERR interrupt bit"});
+    env.reg_expect(REG_REQ_TAG, tag_before, 32'hffff_ffff, {what, ", tag unchanged"});
+    env.reg_expect(REG_STATUS, status, 32'h0001_00ff, {what, ", queue level and staged bit"});
+    env.reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_PUSH_ERR));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // FIELDS OF THE WRITABLE REGISTERS
+  // ---------------------------------------------------------------------------
+  // Only the fields of the interface document are kept, and the rest of
+  // each word reads as zero, as the model reads the register table.
+  task automatic field_masks();
+    logic [11:0] addrs[9];
+    logic [31:0] ones_read[9];
+    logic [31:0] pattern_read[9];
+    logic [31:0] selects[2] = '{32'hffff_ffff, 32'hffff_fff5};
+    addrs = '{
+        REG_CTRL,
+        REG_IRQ_ENABLE,
+        REG_REQ_ADDR,
+        REG_RING_BASE,
+        REG_RING_LOG,
+        REG_RING_RD,
+        REG_TAB_ADDR,
+        REG_IQC_COEF_SEL,
+        REG_IQC_CTRL
+    };
+    ones_read = '{
+        32'h0000_0001,
+        32'h0000_03ff,
+        32'hffff_ffff,
+        32'hffff_ffe0,
+        32'h0000_000f,
+        32'h0000_ffff,
+        32'h0001_0fff,
+        32'h0000_000f,
+        32'h0000_1203
+    };
+    pattern_read = '{
+        32'h0000_0000,
+        32'h0000_025a,
+        32'h5a5a_5a5a,
+        32'h5a5a_5a40,
+        32'h0000_000a,
+        32'h0000_5a5a,
+        32'h0000_0a5a,
+        32'h0000_000a,
+        32'h0000_0e02
+    };
+    env.fresh_block(9);
+    env.reg_write(REG_CTRL, 32'h0);
+    env.reg_write(REG_IRQ_ENABLE, 32'h0);
+    foreach (addrs[k]) begin
+      logic [31:0] ones;
+      logic [31:0] pattern;
+      // WLOG must stay in range, 18 for all ones and 14 for the pattern
+      ones = (addrs[k] == REG_IQC_CTRL) ? 32'hffff_f2ff : 32'hffff_ffff;
+      pattern = (addrs[k] == REG_IQC_CTRL) ? 32'h5a5a_4e5a : 32'h5a5a_5a5a;
+      env.reg_write(addrs[k], ones);
+      env.reg_expect(addrs[k], ones_read[k], 32'hffff_ffff, $sformatf(
+                     "register %03h after a write of %h", addrs[k], ones));
+      env.reg_write(addrs[k], pattern);
+      env.reg_expect(addrs[k], pattern_read[k], 32'hffff_ffff, $sformatf(
+                     "register %03h after a write of %h", addrs[k], pattern));
+    end
+
+    // channel 15 and then 5 selected through the 4-bit field
+    foreach (selects[k]) begin
+      env.reg_write(REG_IQC_COEF_SEL, selects[k]);
+      env.reg_expect(REG_IQC_CIQ, 32'h0, 32'hffff_ffff, $sformatf(
+                     "IQC_CIQ after reset, select written %h", selects[k]));
+      env.reg_expect(REG_IQC_CQQ, IQC_CQQ_RESET, 32'hffff_ffff, $sformatf(
+                     "IQC_CQQ after reset, select written %h", selects[k]));
+      env.reg_expect(REG_IQC_DC, 32'h0, 32'hffff_ffff, $sformatf(
+                     "IQC_DC after reset, select written %h", selects[k]));
+    end
+    env.check(env.irq == 1'b0, "irq_o low with no status bit set");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // ADDRESS DECODE
+  // ---------------------------------------------------------------------------
+  // Every unmapped word and every read-only register refuses a write with
+  // PSLVERR and no effect, and every unmapped word refuses a read. The
+  // registers are set to values that a stray write of either pattern would
+  // change, and are compared before and after.
+  task automatic snapshot(output logic [31:0] values[$]);
+    values.delete();
+    foreach (map[k]) begin
+      logic [31:0] value;
+      if (map[k].addr == REG_TAB_DATA) begin
+        values.push_back(32'h0);
+        continue;
+      end
+      env.reg_read(map[k].addr, value);
+      values.push_back(value);
+    end
+  endtask
+
+  task automatic address_decode();
+    logic [31:0] values_before[$];
+    logic [31:0] values_after[$];
+    logic [31:0] patterns[2];
+    int unsigned refused_reads;
+    int unsigned refused_writes;
+    int unsigned unmapped;
+    patterns = '{32'hffff_ffff, 32'h0000_1000};
+    env.fresh_block(9);
+    env.reg_write(REG_CTRL, 32'h0);
+    env.reg_write(REG_IRQ_ENABLE, 32'h0000_0002);
+    env.reg_write(REG_REQ_ADDR, RowBase + 32'h40);
+    env.reg_write_expect(REG_REQ_PUSH, 32'h3c00_0000, 1'b1, "push refused while disabled");
+    env.reg_write(REG_RING_RD, 32'h0000_1234);
+    env.reg_write(REG_TAB_ADDR, 32'h0000_0003);
+    env.reg_write(REG_IQC_COEF_SEL, 32'h0000_0006);
+    snapshot(values_before);
+
+    refused_reads = 0;
+    refused_writes = 0;
+    unmapped = 0;
+    for (int unsigned word = 0; word < 1024; word++) begin
+      logic [11:0] addr;
+      logic [31:0] data;
+      logic error;
+      int unsigned waits;
+      addr = 12'(word * 4);
+      if (mapped(addr)) continue;
+      unmapped++;
+      env.u_apb.read(addr, data, error, waits);
+      if (error) refused_reads++;
+      else
+        env.check(1'b0, $sformatf("read of unmapped offset %03h gave %h without PSLVERR", addr, data
+                  ));
+      foreach (patterns[p]) begin
+        env.u_apb.write(addr, patterns[p], error, waits);
+        if (error) refused_writes++;
+        else
+          env.check(1'b0, $sformatf(
+                    "write of %h to unmapped offset %03h without PSLVERR", patterns[p], addr));
+      end
+    end
+    env.check(refused_reads == unmapped && refused_writes == 2 * unmapped, $sformatf(
+              "%0d unmapped offsets: %0d reads and %0d writes refused",
+              unmapped,
+              refused_reads,
+              refused_writes
+              ));
+
+    foreach (map[k]) begin
+      if (map[k].writable) continue;
+      foreach (patterns[p]) begin
+        env.reg_write_expect(map[k].addr, patterns[p], 1'b1, $sformatf(
+                             "write to read-only %s", map[k].name));
+      end
+    end
+
+    snapshot(values_after);
+    foreach (map[k]) begin
+      if (map[k].addr == REG_TAB_DATA) continue;
+      env.check(values_before[k] == values_after[k], $sformatf(
+                "%s %h before the refused writes, %h after",
+                map[k].name,
+                values_before[k],
+                values_after[k]
+                ));
+    end
+    env.check(env.u_mem.ar_log.size() == env.ar_base, "no row read after the refused writes");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // WRITE ONE TO CLEAR
+  // ---------------------------------------------------------------------------
+  task automatic write_one_to_clear();
+    env.fresh_block(9);
+    env.reg_write(REG_CTRL, 32'h0);
+    env.reg_write(REG_IRQ_ENABLE, 32'hffff_fc00);
+    env.reg_write_expect(REG_REQ_PUSH, 32'h3c00_0000, 1'b1, "push refused while disabled");
+    env.check_irq(10'(1 << IRQ_PUSH_ERR), 10'h0, 10'h3ff,
+                  "PUSH_ERR set, enable bits above bit 9 only");
+    env.reg_expect(REG_IRQ_ENABLE, 32'h0, 32'hffff_ffff, "IRQ_ENABLE bits above bit 9 read zero");
+    env.reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_PUSH_ERR));
+    env.reg_write(REG_IRQ_STATUS, 32'h0);
+    env.check_irq(10'(1 << IRQ_PUSH_ERR), 10'(1 << IRQ_PUSH_ERR), 10'h3ff,
+                  "PUSH_ERR kept by a write of zero");
+    env.reg_write(REG_IRQ_STATUS, 32'hffff_fffd);
+    env.check_irq(10'(1 << IRQ_PUSH_ERR), 10'(1 << IRQ_PUSH_ERR), 10'h3ff,
+                  "PUSH_ERR kept by a write of one to every other bit");
+    env.reg_expect(REG_IRQ_STATUS, 32'(1 << IRQ_PUSH_ERR), 32'hffff_ffff,
+                   "IRQ_STATUS bits above bit 9 read zero");
+    env.reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_PUSH_ERR));
+    env.check_irq(10'h0, 10'(1 << IRQ_PUSH_ERR), 10'h3ff, "PUSH_ERR cleared by a write of one");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // PUSH RULES
+  // ---------------------------------------------------------------------------
+  // PUSH_ERR keeps the causes of the last refused push through accepted
+  // ones, every address bit below bit 6 makes an address misaligned, and a
+  // full queue is one more cause beside the others (interface, Requests).
+  task automatic push_rules();
+    int unsigned pushed;
+    logic [31:0] status;
+    logic [31:0] staged;
+    env.fresh_block(9);
+    env.reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_PUSH_ERR));
+    env.select_cal(env.catalog[group[0]].cal);
+    refused_push(4'b0100, 32'h0, "push with nothing staged");
+    env.monitor_consume = 1'b1;
+    env.push_catalog(group[0], next_row_addr());
+    env.reg_expect(REG_PUSH_ERR, 32'h4, 32'hffff_ffff,
+                   "PUSH_ERR kept by an accepted push (causes of the last refused push)");
+    for (int unsigned bit_index = 0; bit_index < 6; bit_index++) begin
+      staged = next_row_addr() | 32'(1 << bit_index);
+      env.reg_write(REG_REQ_ADDR, staged);
+      refused_push(4'b0010, 32'(1 << STATUS_STAGED), $sformatf(
+                   "push from %h, address bit %0d set", staged, bit_index));
+    end
+    env.push_catalog(group[1%group.size()], next_row_addr() | 32'h40);
+    env.wait_records(env.accepted_rows.size(), 50_000);
+    env.monitor_consume = 1'b0;
+
+    // A one-record ring that the host keeps full: record 0 waits in the
+    // writer and the queue fills behind it.
+    env.fresh_block(0);
+    env.select_cal(env.catalog[group[0]].cal);
+    env.reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_PUSH_ERR));
+    env.write_ring_rd(16'hffff);
+    pushed = 0;
+    forever begin
+      env.reg_read(REG_STATUS, status);
+      if (status[7:0] == HK_QUEUE_DEPTH || pushed >= HK_QUEUE_DEPTH + 8) break;
+      env.push_catalog(group[pushed%group.size()], next_row_addr());
+      pushed++;
+      env.cycles(2_000);
+    end
+    env.check(status[7:0] == HK_QUEUE_DEPTH, $sformatf(
+              "queue full behind a full ring: %0d queued after %0d pushes", status[7:0], pushed));
+    // the last accepted push consumed the staged address
+    refused_push(4'b0101, 32'(HK_QUEUE_DEPTH), "push into the full queue, nothing staged");
+    env.reg_write(REG_CTRL, 32'h0);
+    refused_push(4'b1101, 32'(HK_QUEUE_DEPTH),
+                 "push into the full queue, disabled, nothing staged");
+    env.reg_write(REG_REQ_ADDR, next_row_addr() | 32'h20);
+    refused_push(4'b1011, 32'(HK_QUEUE_DEPTH) | 32'(1 << STATUS_STAGED),
+                 "push into the full queue, disabled, misaligned");
+    env.reg_write(REG_CTRL, 32'h1);
+    refused_push(4'b0011, 32'(HK_QUEUE_DEPTH) | 32'(1 << STATUS_STAGED),
+                 "push into the full queue, misaligned");
+    staged = next_row_addr();
+    env.reg_write(REG_REQ_ADDR, staged);
+    refused_push(4'b0001, 32'(HK_QUEUE_DEPTH) | 32'(1 << STATUS_STAGED),
+                 "push into the full queue");
+
+    // the ring released, every accepted request gives its record in order
+    env.monitor_consume = 1'b1;
+    env.write_ring_rd(0);
+    env.wait_records(pushed, 100_000);
+    env.monitor_consume = 1'b0;
+    env.check(env.expect_queue.size() == 0 && env.seen.size() == pushed, $sformatf(
+              "full queue released: %0d records of %0d, %0d still expected",
+              env.seen.size(),
+              pushed,
+              env.expect_queue.size()
+              ));
+    env.check_ring_wr("full queue released");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TABLE ENDS
+  // ---------------------------------------------------------------------------
+  // The index advances past the last word of a table and stops there. The
+  // next TAB_DATA access is refused without effect or advance.
+  task automatic table_end(input logic table_sel, input int unsigned length);
+    logic [31:0] words[2];
+    logic [31:0] data;
+    logic [31:0] select;
+    logic error;
+    string name;
+    name   = table_sel ? "steering" : "calibration";
+    select = table_sel ? 32'h0001_0000 : 32'h0;
+    env.reg_write(REG_TAB_ADDR, select | 32'(length - 2));
+    env.reg_read(REG_TAB_DATA, words[0]);
+    env.reg_read(REG_TAB_DATA, words[1]);
+    env.reg_expect(REG_TAB_ADDR, select | 32'(length), 32'hffff_ffff, {
+                   name, " index advanced past its last word by reads"});
+    env.reg_read_status(REG_TAB_DATA, data, error);
+    env.check(error, {name, " TAB_DATA read past the end refused"});
+    env.reg_write_expect(REG_TAB_DATA, 32'h0000_3c00, 1'b1, {name, " TAB_DATA write past the end"});
+    env.reg_expect(REG_TAB_ADDR, select | 32'(length), 32'hffff_ffff, {
+                   name, " index not advanced by the refused accesses"});
+    env.reg_write(REG_TAB_ADDR, select | 32'(length - 2));
+    env.reg_write(REG_TAB_DATA, words[1]);
+    env.reg_write(REG_TAB_DATA, words[0]);
+    env.reg_expect(REG_TAB_ADDR, select | 32'(length), 32'hffff_ffff, {
+                   name, " index advanced past its last word by writes"});
+    env.reg_write_expect(REG_TAB_DATA, 32'h0000_3c00, 1'b1, {
+                         name, " TAB_DATA write past the end after writes"});
+    env.reg_write(REG_TAB_ADDR, select | 32'(length - 2));
+    env.reg_expect(REG_TAB_DATA, words[1], 32'hffff_ffff, {name, " last word but one as written"});
+    env.reg_expect(REG_TAB_DATA, words[0], 32'hffff_ffff, {name, " last word as written"});
+    env.reg_write(REG_TAB_ADDR, select | 32'h0000_0fff);
+    env.reg_write_expect(REG_TAB_DATA, 32'h0000_3c00, 1'b1, {name, " TAB_DATA write at index 0xfff"
+                         });
+  endtask
+
+  task automatic table_ends();
+    env.fresh_block(9);
+    table_end(1'b0, HK_ROW_LEN);
+    table_end(1'b1, HK_STEER_WORDS);
+    // the steering words swapped above are put back and used by a request
+    env.load_table(1'b1, 0);
+    env.select_cal(env.catalog[group[0]].cal);
+    env.push_catalog(group[0], next_row_addr());
+    env.wait_records(env.accepted_rows.size(), 50_000);
+    env.check(env.expect_queue.size() == 0, "request after the table end accesses");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SEQUENCE
+  // ---------------------------------------------------------------------------
+  task automatic main();
+    env.u_mem.read_latency = 64;
+    env.u_mem.max_reads = HK_MAX_READS;
+    fork
+      env.record_monitor();
+    join_none
+    env.reset_block(4);
+    env.request_epoch();
+    register_map(map);
+    env.run_script("host_directed", 1'b0);
+    foreach (env.catalog[k]) begin
+      if (env.catalog[k].row >= 0 && env.catalog[k].error_beat == 32'hff && record_flags(
+              env.catalog[k].bits
+          ) == 8'h00 &&
+              (group.size() == 0 || env.catalog[k].cal == env.catalog[group[0]].cal)) begin
+        group.push_back(k);
+      end
+    end
+    env.check(group.size() >= 3, $sformatf(
+              "%0d unflagged catalog requests share one calibration", group.size()));
+    field_masks();
+    address_decode();
+    write_one_to_clear();
+    push_rules();
+    table_ends();
+    env.finish();
+  endtask
+endmodule

@@ -1,0 +1,245 @@
+module tb_top_ring_limits;
+  import hk_pkg::*;
+  import hk_tb_pkg::*;
+
+  localparam logic [31:0] RowBase = 32'h3000_0000;
+  localparam logic [31:0] RingBase = 32'h9000_0000;
+  localparam logic [31:0] TopBase = 32'hffff_ffc0;  // last two records of the address space
+  localparam logic [31:0] TopRow = 32'hffff_ff80;  // last aligned row below the ring
+  localparam logic [1:0] RespExokay = 2'b01;
+  localparam int unsigned Waiting = 5_000;  // cycles that must pass with no record written
+
+  int unsigned group[$];  // unflagged catalog requests that share one calibration
+  int unsigned row_count = 0;
+
+  function automatic logic [31:0] next_row_addr();
+    row_count++;
+    return RowBase + 32'(row_count * 256);
+  endfunction
+
+  function automatic logic [31:0] status_word(input int unsigned queued,
+                                              input int unsigned in_flight);
+    return 32'((in_flight << 8) | queued);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // RING AT THE TOP OF THE ADDRESS SPACE
+  // ---------------------------------------------------------------------------
+  // Records go to RING_BASE + 32 * (n mod 2^RING_LOG) in 32-bit addresses,
+  // so a four-record ring at 0xffffffc0 wraps to address 0 (interface,
+  // Results). The first row lies just below the ring.
+  task automatic top_of_space();
+    env.fresh_block(2);
+    env.setup_ring(TopBase, 2);
+    env.select_cal(env.catalog[group[0]].cal);
+    env.monitor_consume = 1'b1;
+    if (HK_ROW_BURSTS * HK_BURST_BYTES <= 64) env.push_catalog(group[0], TopRow);
+    else env.push_catalog(group[0], next_row_addr());
+    for (int unsigned j = 1; j < 6; j++) begin
+      env.wait_queue(1'b1, 0, 20_000);
+      env.push_catalog(group[j%group.size()], next_row_addr());
+    end
+    env.wait_records(6, 50_000);
+    env.monitor_consume = 1'b0;
+    env.check(env.expect_queue.size() == 0 && env.seen.size() == 6, $sformatf(
+              "ring at %h: %0d of 6 records, %0d still expected",
+              TopBase,
+              env.seen.size(),
+              env.expect_queue.size()
+              ));
+    env.check_ring_wr("ring at the top of the address space");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // LARGEST RING
+  // ---------------------------------------------------------------------------
+  // With RING_LOG = 15 the writer waits while n - RING_RD modulo 2^16 is
+  // 2^15 or more. RING_RD = 0x8000 holds record 0, 0x8001 lets it go and
+  // holds record 1, and 1 lets record 1 go.
+  task automatic largest_ring();
+    env.fresh_block(9);
+    env.setup_ring(RingBase, 15);
+    env.reg_expect(REG_RING_LOG, 32'd15, 32'hffff_ffff, "RING_LOG 15");
+    env.select_cal(env.catalog[group[0]].cal);
+    env.write_ring_rd(16'h8000);
+    for (int unsigned j = 0; j < 2; j++) env.push_catalog(group[j%group.size()], next_row_addr());
+    env.cycles(Waiting);
+    env.check(env.seen.size() == 0, $sformatf(
+              "RING_LOG 15, RING_RD 0x8000: %0d records written after %0d cycles (none expected)",
+              env.seen.size(),
+              Waiting
+              ));
+    env.write_ring_rd(16'h8001);
+    env.wait_records(1, 20_000);
+    env.cycles(Waiting);
+    env.check(env.seen.size() == 1, $sformatf(
+              "RING_LOG 15, RING_RD 0x8001: %0d records written after %0d cycles (1 expected)",
+              env.seen.size(),
+              Waiting
+              ));
+    env.reg_expect(REG_STATUS, status_word(0, 1), 32'h0000_ffff,
+                   "STATUS: one request in flight, its record held by the ring");
+    env.write_ring_rd(1);
+    env.wait_records(2, 20_000);
+    env.check(env.expect_queue.size() == 0, "RING_LOG 15: both records written");
+    env.check_ring_wr("largest ring");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // BETWEEN WLAST AND THE WRITE RESPONSE
+  // ---------------------------------------------------------------------------
+  // A request stays in flight until its write response, and only the
+  // response advances RING_WR and sets DONE (interface, Results and
+  // Interrupts).
+  task automatic response_held();
+    int unsigned wlasts;
+    env.fresh_block(9);
+    env.select_cal(env.catalog[group[0]].cal);
+    env.reg_write(REG_IRQ_STATUS, 32'h3ff);
+    env.u_mem.write_latency = 600;
+    wlasts = env.u_mem.wlast_log.size();
+    env.push_catalog(group[0], next_row_addr());
+    while (env.u_mem.wlast_log.size() == wlasts) @(posedge env.clk);
+    env.cycles(10);
+    env.check(env.seen.size() == 0, "write response still held after WLAST");
+    env.reg_expect(REG_STATUS, status_word(0, 1), 32'h0001_ffff,
+                   "STATUS after WLAST before the response: one request in flight");
+    env.reg_expect(REG_RING_WR, 32'h0, 32'hffff_ffff, "RING_WR after WLAST before the response");
+    env.reg_expect(REG_IRQ_STATUS, 32'h0, 32'(1 << IRQ_DONE),
+                   "DONE after WLAST before the response");
+    env.wait_records(1, 20_000);
+    env.u_mem.write_latency = 4;
+    env.reg_expect(REG_STATUS, 32'h0, 32'h0001_ffff, "STATUS after the response");
+    env.reg_expect(REG_RING_WR, 32'h1, 32'hffff_ffff, "RING_WR after the response");
+    env.reg_expect(REG_IRQ_STATUS, 32'(1 << IRQ_DONE), 32'(1 << IRQ_DONE),
+                   "DONE after the response");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // QUEUE DISABLED WITH REQUESTS QUEUED
+  // ---------------------------------------------------------------------------
+  // QUEUE_EN decides whether a push is accepted. The fetch rule of the
+  // specification (Queue and fetch) does not name it, so requests already
+  // queued still run when it is cleared, and pushes are refused.
+  task automatic queue_disabled();
+    logic [31:0] status;
+    logic [31:0] row_addr;
+    int unsigned pushed;
+    env.fresh_block(0);
+    env.select_cal(env.catalog[group[0]].cal);
+    env.write_ring_rd(16'hffff);
+    pushed = 0;
+    forever begin
+      env.reg_read(REG_STATUS, status);
+      if (status[7:0] == HK_QUEUE_DEPTH || pushed >= HK_QUEUE_DEPTH + 8) break;
+      env.push_catalog(group[pushed%group.size()], next_row_addr());
+      pushed++;
+      env.cycles(2_000);
+    end
+    env.check(status[7:0] == HK_QUEUE_DEPTH, $sformatf(
+              "queue full behind a full ring: %0d queued after %0d pushes", status[7:0], pushed));
+    env.reg_write(REG_CTRL, 32'h0);
+    env.reg_expect(REG_CTRL, 32'h0, 32'hffff_ffff, "QUEUE_EN cleared");
+    env.monitor_consume = 1'b1;
+    env.write_ring_rd(0);
+    env.wait_records(pushed, 100_000);
+    env.monitor_consume = 1'b0;
+    env.check(env.expect_queue.size() == 0 && env.seen.size() == pushed, $sformatf(
+              "QUEUE_EN cleared with %0d requests queued: %0d of %0d records written",
+              HK_QUEUE_DEPTH,
+              env.seen.size(),
+              pushed
+              ));
+    env.reg_expect(REG_STATUS, 32'h0, 32'h0000_ffff, "STATUS empty with QUEUE_EN clear");
+    row_addr = next_row_addr();
+    env.place_row(row_addr, env.catalog[group[0]].row, 32'hff);
+    env.reg_write(REG_REQ_ADDR, row_addr);
+    env.reg_write_expect(REG_REQ_PUSH, 32'h3c00_0000, 1'b1, "push with QUEUE_EN clear");
+    env.reg_expect(REG_PUSH_ERR, 32'h8, 32'hffff_ffff, "PUSH_ERR: queue disabled");
+    env.check_ring_wr("queue disabled");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // EXOKAY RESPONSES
+  // ---------------------------------------------------------------------------
+  // EXOKAY is a response other than OKAY. On a row beat it sets read_error
+  // and the beat's data is used as it is (specification, Calibration), on a
+  // record it sets WRITE_ERR and RING_WR still counts it (interface,
+  // Results).
+  task automatic exokay_responses();
+    int found;
+    logic [31:0] row_addr;
+    found = -1;
+    foreach (env.catalog[k]) begin
+      if (found < 0 && env.catalog[k].row >= 0 && env.catalog[k].error_beat != 32'hff &&
+          record_flags(
+              env.catalog[k].bits
+          ) == 8'(1 << FLAG_READ_ERROR)) begin
+        found = k;
+      end
+    end
+    env.check(found >= 0, "catalog has a request whose only flag is read_error");
+    if (found < 0) return;
+    env.fresh_block(9);
+    env.reg_write(REG_IRQ_ENABLE, 32'h0000_000f);
+    env.reg_write(REG_IRQ_STATUS, 32'h3ff);
+
+    // a row beat answered EXOKAY, the record OKAY
+    env.select_cal(env.catalog[found].cal);
+    row_addr = next_row_addr();
+    env.place_row(row_addr, env.catalog[found].row, 32'hff);
+    env.u_mem.read_resp[(row_addr+32'(env.catalog[found].error_beat*(HK_AXI_DATA_W/8)))>>4] =
+        RespExokay;
+    env.reg_write(REG_REQ_ADDR, row_addr);
+    env.push_catalog_staged(found, row_addr);
+    env.wait_records(1, 20_000);
+    env.check(env.expect_queue.size() == 0, "EXOKAY on a row beat gives the read_error record");
+    env.check_irq(10'((1 << IRQ_DONE) | (1 << IRQ_REQ_FLAGGED)), 10'h00f, 10'h00f,
+                  "DONE and REQ_FLAGGED after a row beat answered EXOKAY");
+    env.reg_write(REG_IRQ_STATUS, 32'h3ff);
+
+    // an unflagged request whose record is answered EXOKAY
+    env.select_cal(env.catalog[group[0]].cal);
+    env.u_mem.write_resp[env.accepted_rows.size()] = RespExokay;
+    env.push_catalog(group[0], next_row_addr());
+    env.wait_records(2, 20_000);
+    env.check(env.expect_queue.size() == 0 && env.seen[1].resp == RespExokay, $sformatf(
+              "record answered EXOKAY: %0d records still expected, BRESP %b",
+              env.expect_queue.size(),
+              env.seen[1].resp
+              ));
+    env.check_irq(10'((1 << IRQ_DONE) | (1 << IRQ_WRITE_ERR)), 10'h00f, 10'h00f,
+                  "DONE and WRITE_ERR after a record answered EXOKAY");
+    env.check_ring_wr("EXOKAY on a record");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SEQUENCE
+  // ---------------------------------------------------------------------------
+  task automatic main();
+    env.u_mem.read_latency = 64;
+    env.u_mem.max_reads = HK_MAX_READS;
+    fork
+      env.record_monitor();
+    join_none
+    env.reset_block(4);
+    env.request_epoch();
+    env.run_script("host_directed", 1'b0);
+    foreach (env.catalog[k]) begin
+      if (env.catalog[k].row >= 0 && env.catalog[k].error_beat == 32'hff && record_flags(
+              env.catalog[k].bits
+          ) == 8'h00 &&
+              (group.size() == 0 || env.catalog[k].cal == env.catalog[group[0]].cal)) begin
+        group.push_back(k);
+      end
+    end
+    env.check(group.size() >= 3, $sformatf(
+              "%0d unflagged catalog requests share one calibration", group.size()));
+    top_of_space();
+    largest_ring();
+    response_held();
+    queue_disabled();
+    exokay_responses();
+    env.finish();
+  endtask
+endmodule
