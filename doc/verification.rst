@@ -305,6 +305,34 @@ use the model's files.
        solve swaps the first set and leaves the second pending without
        overrun, and a later one swaps the second after its overrun
        (interface, Where requests meet)
+   * - ``top_registers``
+     - at proof size, all ones and a pattern written to every writable
+       register (only the fields of the register table are kept), reads
+       and writes of every unmapped word and writes to every read-only
+       register (PSLVERR, and every register unchanged), writes of zero and
+       of other bits to ``IRQ_STATUS``, enable bits above bit 9,
+       ``PUSH_ERR`` and ``REQ_ADDR`` kept through an accepted push, each
+       address bit below bit 6 set alone, a full queue together with every
+       other push cause, the index at the end of both tables, and a channel
+       sequence error timed before, in and after the setup cycle of a write
+       that clears ``IQC_SEQ``
+   * - ``top_ring_limits``
+     - at proof size, a four-record ring at 0xffffffc0 that wraps to
+       address 0, ``RING_LOG`` 15 with ``RING_RD`` 0x8000 and 0x8001,
+       ``STATUS``, ``RING_WR`` and ``DONE`` between WLAST and a write
+       response held 600 cycles, ``QUEUE_EN`` cleared with the queue full
+       (the queued requests still run), EXOKAY on a row beat and on a
+       record, which must act as SLVERR does, and a reset pulse that no
+       clock edge samples, with requests queued, in the lanes and a record
+       held by WREADY, then requests after it bit for bit
+   * - ``top_axi_order``
+     - at production size, a subordinate that takes a record's address
+       only after all its data and one that takes data only after the
+       address, each of AR, R, AW, W and B held for 3,000 cycles where the
+       block waits on it, a reset with a record's data taken and its
+       address held, and the latency of 16 requests behind a full queue
+       with every write response 64 cycles after its WLAST, the limit of
+       the specification's Latency bound, all records against the model
 
 The top-level programs of one size are built once. ``hk_tb_production``
 and ``hk_tb_proof_size`` in ``dv/tb/top/`` each hold the testbench
@@ -1156,7 +1184,7 @@ keep binds of their own, with one rule turned off as the table below says.
 So ``make test`` checks each proved property, each strengthening assertion
 except ``FlightCount`` and each neighbour rule on the traffic of the tests, at
 production size and at the proof size, through resets in mid-traffic. The
-top-level tests are the seventeen of ``dv/tb/tests.list`` whose names
+top-level tests are the twenty of ``dv/tb/tests.list`` whose names
 begin with ``top`` or ``iqc_top``. A failing property or rule stops the test
 with an assertion error.
 

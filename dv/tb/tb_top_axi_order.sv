@@ -194,6 +194,45 @@ module tb_top_axi_order;
   endtask
 
   // ---------------------------------------------------------------------------
+  // LATENCY WITH LATE WRITE RESPONSES
+  // ---------------------------------------------------------------------------
+  // The bound holds with the ring not full, the write channel ready and each
+  // write response up to 64 cycles after its WLAST (specification, Latency
+  // bound). The queue is kept full, so every request waits for the lanes
+  // and for a result credit that a late response returns.
+  localparam int unsigned LateResponse = 64;
+  localparam int unsigned StreamRequests = 16;
+
+  task automatic late_responses();
+    int unsigned first;
+    longint unsigned slowest;
+    env.fresh_block(9);
+    env.select_cal(env.catalog[group[0]].cal);
+    env.u_mem.write_latency = LateResponse;
+    env.monitor_consume = 1'b1;
+    first = env.seen_all.size();
+    for (int unsigned j = 0; j < StreamRequests; j++) begin
+      env.wait_queue(1'b1, 0, 50_000);
+      push_group(1);
+    end
+    wait_all("late write responses");
+    env.monitor_consume = 1'b0;
+    env.u_mem.write_latency = 4;
+    slowest = 0;
+    for (int unsigned k = env.write_base; k < env.u_mem.write_log.size(); k++) begin
+      longint unsigned wait_cycles;
+      wait_cycles = env.u_mem.write_log[k].b_cycle - env.u_mem.write_log[k].wlast_cycle;
+      if (wait_cycles > slowest) slowest = wait_cycles;
+    end
+    env.check(slowest == LateResponse, $sformatf(
+              "slowest write response %0d cycles after its WLAST, the bound allows %0d",
+              slowest,
+              LateResponse
+              ));
+    env.report_latency("late_responses", first, env.seen_all.size() - first);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
   task automatic main();
@@ -218,6 +257,7 @@ module tb_top_axi_order;
     write_orders();
     long_stalls();
     reset_address_pending();
+    late_responses();
     env.finish();
   endtask
 endmodule

@@ -239,6 +239,8 @@ module tb_top_registers;
     env.push_catalog(group[0], next_row_addr());
     env.reg_expect(REG_PUSH_ERR, 32'h4, 32'hffff_ffff,
                    "PUSH_ERR kept by an accepted push (causes of the last refused push)");
+    env.reg_expect(REG_REQ_ADDR, env.accepted_rows[0], 32'hffff_ffff,
+                   "REQ_ADDR keeps the address that the push consumed");
     for (int unsigned bit_index = 0; bit_index < 6; bit_index++) begin
       staged = next_row_addr() | 32'(1 << bit_index);
       env.reg_write(REG_REQ_ADDR, staged);
@@ -346,6 +348,117 @@ module tb_top_registers;
   endtask
 
   // ---------------------------------------------------------------------------
+  // SEQUENCE ERROR AGAINST A CLEARING WRITE
+  // ---------------------------------------------------------------------------
+  // An event in the setup cycle of the clearing write wins (interface,
+  // Interrupts), so IQC_SEQ stays set exactly when the sequence error falls
+  // in or after that cycle. The specification does not fix the cycle of the
+  // error relative to the sample on the ports, so a first run takes it from
+  // irq_o, which rises two cycles after an event (as top_irq_race checks
+  // for the request events). Each trial then starts the clearing write a
+  // different number of cycles after the samples.
+  localparam int unsigned RaceTrials = 10;
+
+  longint unsigned clear_setup_cycle = 0;
+  longint unsigned irq_rise_cycle = 0;
+  longint unsigned bad_sample_cycle = 0;
+  logic [HK_CHAN_W-1:0] bad_channel = '0;
+  bit bad_armed = 1'b0;
+  logic irq_seen = 1'b0;
+  int unsigned channel_next = 0;
+
+  always @(posedge env.clk) begin
+    if (env.psel && !env.penable && env.pwrite &&
+        env.paddr[HK_APB_ADDR_W-1:2] == REG_IRQ_STATUS[HK_APB_ADDR_W-1:2]) begin
+      clear_setup_cycle = env.cycle;
+    end
+    if (env.irq && !irq_seen) irq_rise_cycle = env.cycle;
+    irq_seen = env.irq;
+    if (bad_armed && env.adc_valid && env.adc_channel == bad_channel) begin
+      bad_sample_cycle = env.cycle;
+      bad_armed = 1'b0;
+    end
+  end
+
+  // The next expected channel, then one channel skipped. Correction is off
+  // after reset, so each beat carries its sample unchanged.
+  function automatic void queue_skip();
+    logic [HK_CHAN_W-1:0] good;
+    good = HK_CHAN_W'(channel_next % HK_CHANNELS);
+    bad_channel = HK_CHAN_W'((channel_next + 2) % HK_CHANNELS);
+    bad_armed = 1'b1;
+    env.u_adc.push_sample(good, 16'h0123, 16'h4567, 1'b0, 32'h4567_0123);
+    env.u_adc.push_sample(bad_channel, 16'h89ab, 16'hcdef, 1'b0, 32'hcdef_89ab);
+    channel_next = (channel_next + 3) % HK_CHANNELS;
+  endfunction
+
+  task automatic sequence_race();
+    int unsigned outcomes[int];
+    int offset;
+    int unsigned errors_expected;
+    env.fresh_block(9);
+    env.reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_IQC_SEQ));
+    // the first sample after reset sets the expected channel
+    env.u_adc.push_sample(4'h0, 16'h0001, 16'h0002, 1'b0, 32'h0002_0001);
+    channel_next = 1;
+    env.cycles(10);
+    env.check(!env.irq, "irq_o low after the first sample");
+
+    // first run: the event cycle from irq_o
+    irq_rise_cycle = 0;
+    queue_skip();
+    env.cycles(20);
+    offset = int'(irq_rise_cycle) - 2 - int'(bad_sample_cycle);
+    env.note($sformatf(
+             "sample out of order on the ports in cycle %0d, irq_o rises in cycle %0d",
+             bad_sample_cycle,
+             irq_rise_cycle
+             ));
+    env.check(irq_rise_cycle > bad_sample_cycle && offset >= 0 && offset <= 4, $sformatf(
+              "sequence error %0d cycles after its sample reached the ports", offset));
+    errors_expected = 1;
+
+    for (int unsigned trial = 0; trial < RaceTrials; trial++) begin
+      int delta;
+      logic error;
+      int unsigned waits;
+      logic [IRQ_BITS-1:0] expected;
+      env.reg_write(REG_IRQ_STATUS, 32'h3ff);
+      env.cycles(10);
+      fork
+        queue_skip();
+        begin
+          env.cycles(trial);
+          env.u_apb.write(REG_IRQ_STATUS, 32'(1 << IRQ_IQC_SEQ), error, waits);
+        end
+      join
+      env.cycles(10);
+      errors_expected++;
+      delta = int'(bad_sample_cycle) + offset - int'(clear_setup_cycle);
+      expected = (delta >= 0) ? 10'(1 << IRQ_IQC_SEQ) : '0;
+      if (outcomes.exists(delta)) outcomes[delta]++;
+      else outcomes[delta] = 1;
+      env.check(!error, "IRQ_STATUS write without PSLVERR");
+      env.check_irq(expected, 10'(1 << IRQ_IQC_SEQ), 10'(1 << IRQ_IQC_SEQ), $sformatf(
+                    "sequence error %0d cycles after the clearing write's setup cycle", delta));
+    end
+    env.check(outcomes.exists(-1) && outcomes.exists(0) && outcomes.exists(1), $sformatf(
+              "sequence errors one cycle before, in and after the setup cycle: %0d, %0d, %0d",
+              outcomes.exists(
+                  -1
+              ) ? outcomes[-1] : 0,
+              outcomes.exists(
+                  0
+              ) ? outcomes[0] : 0,
+              outcomes.exists(
+                  1
+              ) ? outcomes[1] : 0
+              ));
+    env.reg_expect(REG_IQC_SEQ_ERRORS, 32'(errors_expected), 32'hffff_ffff,
+                   "IQC_SEQ_ERRORS counts every sample out of order");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
   task automatic main();
@@ -373,6 +486,7 @@ module tb_top_registers;
     write_one_to_clear();
     push_rules();
     table_ends();
+    sequence_race();
     env.finish();
   endtask
 endmodule

@@ -214,6 +214,64 @@ module tb_top_ring_limits;
   endtask
 
   // ---------------------------------------------------------------------------
+  // RESET PULSE BETWEEN TWO CLOCK EDGES
+  // ---------------------------------------------------------------------------
+  // rst_ni is asynchronous, so a pulse that no clock edge samples still
+  // resets the block, which leaves reset two edges after the pulse
+  // (specification, Reset). It falls with requests queued, in the lanes
+  // and a record held by WREADY, and the block must come back at its reset
+  // values and run the next requests bit for bit.
+  task automatic short_reset();
+    int unsigned dropped;
+    int unsigned ars;
+    env.fresh_block(9);
+    env.select_cal(env.catalog[group[0]].cal);
+    env.u_mem.w_ready_hold = 1'b1;
+    for (int unsigned j = 0; j < 5; j++) begin
+      env.wait_queue(1'b1, 0, 20_000);
+      env.push_catalog(group[j%group.size()], next_row_addr());
+    end
+    while (!env.wvalid) @(posedge env.clk);
+    env.cycles(50);
+    env.u_mem.w_ready_hold = 1'b0;
+    @(negedge env.clk);
+    #(env.HalfPeriod / 4);
+    env.rst_n = 1'b0;
+    #(env.HalfPeriod / 4);
+    env.rst_n = 1'b1;
+    env.check(env.in_reset, "the block in reset after a pulse that no clock edge sampled");
+    while (env.in_reset) @(posedge env.clk);
+    dropped = env.drop_expected();
+    env.request_epoch();
+    env.check(dropped == 5, $sformatf("reset pulse abandoned %0d of 5 expected records", dropped));
+    env.reg_expect(REG_STATUS, 32'h0, 32'hffff_ffff, "STATUS after the reset pulse");
+    env.reg_expect(REG_REQ_TAG, 32'h0, 32'hffff_ffff, "REQ_TAG after the reset pulse");
+    env.reg_expect(REG_RING_WR, 32'h0, 32'hffff_ffff, "RING_WR after the reset pulse");
+    env.reg_expect(REG_CTRL, 32'h0, 32'hffff_ffff, "CTRL after the reset pulse");
+    env.reg_expect(REG_IRQ_STATUS, 32'h0, 32'hffff_ffff, "IRQ_STATUS after the reset pulse");
+    env.reg_expect(REG_RING_BASE, 32'h0, 32'hffff_ffff, "RING_BASE after the reset pulse");
+    ars = env.u_mem.ar_log.size();
+    env.cycles(300);
+    env.check(env.u_mem.ar_log.size() == ars && env.u_mem.write_log.size() == env.write_base,
+              "no read or write after the reset pulse");
+    env.setup_ring(RingBase, 9);
+    env.reg_write(REG_CTRL, 32'h1);
+    env.monitor_consume = 1'b1;
+    for (int unsigned j = 0; j < 3; j++) begin
+      env.wait_queue(1'b1, 0, 20_000);
+      env.push_catalog(group[j%group.size()], next_row_addr());
+    end
+    env.wait_records(3, 50_000);
+    env.monitor_consume = 1'b0;
+    env.check(env.expect_queue.size() == 0 && env.seen.size() == 3, $sformatf(
+              "after the reset pulse: %0d of 3 records, %0d still expected",
+              env.seen.size(),
+              env.expect_queue.size()
+              ));
+    env.check_ring_wr("after the reset pulse");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
   task automatic main();
@@ -240,6 +298,7 @@ module tb_top_ring_limits;
     response_held();
     queue_disabled();
     exokay_responses();
+    short_reset();
     env.finish();
   endtask
 endmodule

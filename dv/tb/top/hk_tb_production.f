@@ -2,6 +2,7 @@
 -f dv/tb/top/hk_tb_top.f
 dv/tb/tb_top.sv
 dv/tb/tb_top_accept.sv
+dv/tb/tb_top_axi_order.sv
 dv/tb/tb_top_corners.sv
 dv/tb/tb_top_stress.sv
 dv/tb/tb_iqc_top.sv

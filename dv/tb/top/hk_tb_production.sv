@@ -5,6 +5,7 @@ module hk_tb_production;
   // PROGRAMS
   tb_top u_top ();
   tb_top_accept u_top_accept ();
+  tb_top_axi_order u_top_axi_order ();
   tb_top_corners u_top_corners ();
   tb_top_stress u_top_stress ();
   tb_iqc_top u_iqc_top ();
@@ -22,6 +23,11 @@ module hk_tb_production;
   initial begin
     if (!chosen("top_accept")) @(never);
     u_top_accept.main();
+  end
+
+  initial begin
+    if (!chosen("top_axi_order")) @(never);
+    u_top_axi_order.main();
   end
 
   initial begin

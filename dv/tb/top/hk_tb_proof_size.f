@@ -3,7 +3,6 @@
 -f dv/tb/top/hk_tb_top.f
 dv/tb/tb_top_apb.sv
 dv/tb/tb_top_arith.sv
-dv/tb/tb_top_axi_order.sv
 dv/tb/tb_top_irq_race.sv
 dv/tb/tb_top_queue_race.sv
 dv/tb/tb_top_registers.sv

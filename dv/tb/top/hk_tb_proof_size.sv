@@ -5,7 +5,6 @@ module hk_tb_proof_size;
   // PROGRAMS
   tb_top_apb u_top_apb ();
   tb_top_arith u_top_arith ();
-  tb_top_axi_order u_top_axi_order ();
   tb_top_irq_race u_top_irq_race ();
   tb_top_queue_race u_top_queue_race ();
   tb_top_registers u_top_registers ();
@@ -27,11 +26,6 @@ module hk_tb_proof_size;
   initial begin
     if (!chosen("top_arith")) @(never);
     u_top_arith.main();
-  end
-
-  initial begin
-    if (!chosen("top_axi_order")) @(never);
-    u_top_axi_order.main();
   end
 
   initial begin
