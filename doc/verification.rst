@@ -313,9 +313,12 @@ use the model's files.
        of other bits to ``IRQ_STATUS``, enable bits above bit 9,
        ``PUSH_ERR`` and ``REQ_ADDR`` kept through an accepted push, each
        address bit below bit 6 set alone, a full queue together with every
-       other push cause, the index at the end of both tables, and a channel
-       sequence error timed before, in and after the setup cycle of a write
-       that clears ``IQC_SEQ``
+       other push cause, the index at the end of both tables, table and
+       ring writes and a ``TAB_DATA`` read right after a push (PSLVERR), a
+       push right after ``QUEUE_EN`` is set or cleared, a ``TAB_DATA`` write
+       decided one cycle before and one after the last write response
+       (refused, then accepted), and a channel sequence error timed before,
+       in and after the setup cycle of a write that clears ``IQC_SEQ``
    * - ``top_ring_limits``
      - at proof size, a four-record ring at 0xffffffc0 that wraps to
        address 0, ``RING_LOG`` 15 with ``RING_RD`` 0x8000 and 0x8001,

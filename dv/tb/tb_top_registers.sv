@@ -348,6 +348,144 @@ module tb_top_registers;
   endtask
 
   // ---------------------------------------------------------------------------
+  // TRANSFERS RIGHT AFTER A PUSH OR A CTRL WRITE
+  // ---------------------------------------------------------------------------
+  // A write takes effect in the first cycle of its access phase, and the
+  // next transfer is decided in its setup cycle, the cycle after (interface,
+  // Registers). So a push is queued for a transfer that follows it without
+  // an idle cycle, which must see the table and ring refusals, and a push
+  // right after a CTRL write sees the new QUEUE_EN.
+  task automatic right_after();
+    logic [11:0] addrs[4];
+    logic [31:0] word0;
+    logic [31:0] row_addr;
+    logic [31:0] rdata;
+    logic error;
+    int unsigned waits;
+    addrs = '{REG_TAB_DATA, REG_RING_LOG, REG_RING_BASE, REG_TAB_DATA};
+    env.fresh_block(9);
+    env.select_cal(env.catalog[group[0]].cal);
+    env.reg_write(REG_TAB_ADDR, 32'h0);
+    env.reg_read(REG_TAB_DATA, word0);
+    env.monitor_consume = 1'b1;
+    foreach (addrs[k]) begin
+      env.reg_write(REG_TAB_ADDR, 32'h0);
+      row_addr = next_row_addr();
+      env.place_row(row_addr, env.catalog[group[k%group.size()]].row, 32'hff);
+      env.reg_write(REG_REQ_ADDR, row_addr);
+      env.push_catalog_staged(group[k%group.size()], row_addr);
+      if (k == 3) begin
+        env.u_apb.read(addrs[k], rdata, error, waits);
+        env.check(error, "TAB_DATA read right after a push: PSLVERR");
+      end else begin
+        env.u_apb.write(addrs[k], (addrs[k] == REG_TAB_DATA) ? word0 : 32'h0000_0002, error, waits);
+        env.check(error, $sformatf("write to %03h right after a push: PSLVERR", addrs[k]));
+      end
+      env.wait_records(env.accepted_rows.size(), 50_000);
+      env.reg_expect(REG_TAB_ADDR, 32'h0, 32'hffff_ffff, "TAB_ADDR not advanced");
+      env.reg_expect(REG_RING_LOG, 32'd9, 32'hffff_ffff, "RING_LOG unchanged");
+      env.reg_expect(REG_RING_BASE, RingBase, 32'hffff_ffff, "RING_BASE unchanged");
+    end
+    env.reg_write(REG_TAB_ADDR, 32'h0);
+    env.reg_expect(REG_TAB_DATA, word0, 32'hffff_ffff, "calibration word 0 unchanged");
+
+    // QUEUE_EN written right before the push
+    env.reg_write(REG_CTRL, 32'h0);
+    row_addr = next_row_addr();
+    env.place_row(row_addr, env.catalog[group[0]].row, 32'hff);
+    env.reg_write(REG_REQ_ADDR, row_addr);
+    env.reg_write(REG_CTRL, 32'h1);
+    env.push_catalog_staged(group[0], row_addr);
+    row_addr = next_row_addr();
+    env.place_row(row_addr, env.catalog[group[0]].row, 32'hff);
+    env.reg_write(REG_REQ_ADDR, row_addr);
+    env.reg_write(REG_CTRL, 32'h0);
+    env.u_apb.write(REG_REQ_PUSH, 32'h3c00_0000, error, waits);
+    env.check(error, "push right after QUEUE_EN is cleared: PSLVERR");
+    env.reg_expect(REG_PUSH_ERR, 32'h8, 32'hffff_ffff, "PUSH_ERR: queue disabled");
+    env.wait_records(env.accepted_rows.size(), 50_000);
+    env.monitor_consume = 1'b0;
+    env.check(env.expect_queue.size() == 0, "records of the pushes right after other transfers");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TABLE ACCESS AROUND THE LAST WRITE RESPONSE
+  // ---------------------------------------------------------------------------
+  // Tables are refused while a request is in flight, that is popped and its
+  // write response not yet received (interface, Where requests meet). A
+  // TAB_DATA write is started a different number of cycles after WLAST in
+  // each trial, so its setup cycle falls before and after the cycle of the
+  // response. One whose setup cycle comes before the response must be
+  // refused and one after it accepted. The cycle of the response itself is
+  // left open and only noted.
+  localparam int unsigned EdgeTrials = 12;
+  localparam int unsigned EdgeResponse = 20;  // cycles from WLAST to the response
+
+  longint unsigned table_setup_cycle = 0;
+
+  always @(posedge env.clk) begin
+    if (env.psel && !env.penable && env.pwrite &&
+        env.paddr[HK_APB_ADDR_W-1:2] == REG_TAB_DATA[HK_APB_ADDR_W-1:2]) begin
+      table_setup_cycle = env.cycle;
+    end
+  end
+
+  task automatic busy_end();
+    int unsigned outcomes[int];
+    logic [31:0] word0;
+    env.fresh_block(9);
+    env.select_cal(env.catalog[group[0]].cal);
+    env.reg_write(REG_TAB_ADDR, 32'h0);
+    env.reg_read(REG_TAB_DATA, word0);
+    env.u_mem.write_latency = EdgeResponse;
+    env.monitor_consume = 1'b1;
+    for (int unsigned trial = 0; trial < EdgeTrials; trial++) begin
+      int unsigned wlasts;
+      int unsigned responses;
+      longint unsigned response_cycle;
+      int delta;
+      logic error;
+      int unsigned waits;
+      env.reg_write(REG_TAB_ADDR, 32'h0);
+      wlasts = env.u_mem.wlast_log.size();
+      responses = env.u_mem.write_log.size();
+      env.push_catalog(group[trial%group.size()], next_row_addr());
+      while (env.u_mem.wlast_log.size() == wlasts) @(posedge env.clk);
+      env.cycles(EdgeResponse - 7 + trial);
+      env.u_apb.write(REG_TAB_DATA, word0, error, waits);
+      env.wait_records(env.accepted_rows.size(), 10_000);
+      response_cycle = env.u_mem.write_log[responses].b_cycle;
+      delta = int'(table_setup_cycle) - int'(response_cycle);
+      if (outcomes.exists(delta)) outcomes[delta]++;
+      else outcomes[delta] = 1;
+      if (delta == 0) begin
+        env.note($sformatf("TAB_DATA write decided in the cycle of the response: PSLVERR %0d", error
+                 ));
+      end else begin
+        env.check(
+            error == (delta < 0), $sformatf(
+            "TAB_DATA write decided %0d cycles after the write response: PSLVERR %0d", delta, error
+            ));
+      end
+      env.reg_expect(REG_TAB_ADDR, error ? 32'h0 : 32'h1, 32'hffff_ffff,
+                     "TAB_ADDR advanced exactly when the write was accepted");
+    end
+    env.u_mem.write_latency = 4;
+    env.monitor_consume = 1'b0;
+    env.check(outcomes.exists(-1) && outcomes.exists(1), $sformatf(
+              "TAB_DATA writes decided one cycle before and after the response: %0d, %0d",
+              outcomes.exists(
+                  -1
+              ) ? outcomes[-1] : 0,
+              outcomes.exists(
+                  1
+              ) ? outcomes[1] : 0
+              ));
+    env.reg_write(REG_TAB_ADDR, 32'h0);
+    env.reg_expect(REG_TAB_DATA, word0, 32'hffff_ffff, "calibration word 0 unchanged");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // SEQUENCE ERROR AGAINST A CLEARING WRITE
   // ---------------------------------------------------------------------------
   // An event in the setup cycle of the clearing write wins (interface,
@@ -486,6 +624,8 @@ module tb_top_registers;
     write_one_to_clear();
     push_rules();
     table_ends();
+    right_after();
+    busy_end();
     sequence_race();
     env.finish();
   endtask
