@@ -327,7 +327,10 @@ use the model's files.
        (the queued requests still run), EXOKAY on a row beat and on a
        record, which must act as SLVERR does, and a reset pulse that no
        clock edge samples, with requests queued, in the lanes and a record
-       held by WREADY, then requests after it bit for bit
+       held by WREADY, then requests after it bit for bit, and a reset
+       falling in the access phase of a ``REQ_ADDR``, ``TAB_DATA`` and
+       ``REQ_PUSH`` write, whose completion must agree with its effect
+       (the specification leaves the response open)
    * - ``top_axi_order``
      - at production size, a subordinate that takes a record's address
        only after all its data and one that takes data only after the

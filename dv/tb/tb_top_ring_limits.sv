@@ -272,6 +272,88 @@ module tb_top_ring_limits;
   endtask
 
   // ---------------------------------------------------------------------------
+  // RESET IN AN ACCESS PHASE
+  // ---------------------------------------------------------------------------
+  // rst_ni falls in the access phase of a transfer whose setup phase came
+  // before it, and the host keeps the transfer on the bus. PREADY is low in
+  // reset (the environment checks every cycle), and the transfer must then
+  // complete. The specification does not say whether the block completes
+  // it with or without PSLVERR, so the test requires only that its
+  // response agrees with its effect: a write completed without PSLVERR
+  // has taken effect after the reset, and one completed with PSLVERR has
+  // none.
+  task automatic reset_in_access(input logic [11:0] addr, input logic [31:0] data,
+                                 output logic error, output int unsigned waits);
+    fork
+      env.u_apb.write(addr, data, error, waits);
+      begin
+        wait (env.psel && env.penable);
+        #(env.HalfPeriod / 2);
+        env.rst_n = 1'b0;
+        env.cycles(3);
+        @(negedge env.clk);
+        env.rst_n = 1'b1;
+      end
+    join
+    while (env.in_reset) @(posedge env.clk);
+    env.drop_expected();
+    env.request_epoch();
+    env.note($sformatf(
+             "write of %h to %03h across a reset: PSLVERR %0d after %0d wait states",
+             data,
+             addr,
+             error,
+             waits
+             ));
+  endtask
+
+  task automatic resets_in_access();
+    logic error;
+    int unsigned waits;
+    logic [31:0] row_addr;
+    logic [31:0] word;
+
+    // REQ_ADDR
+    env.fresh_block(9);
+    row_addr = next_row_addr();
+    reset_in_access(REG_REQ_ADDR, row_addr, error, waits);
+    env.reg_expect(REG_REQ_ADDR, error ? 32'h0 : row_addr, 32'hffff_ffff, $sformatf(
+                   "REQ_ADDR after a write across a reset with PSLVERR %0d", error));
+    env.reg_expect(REG_STATUS, error ? 32'h0 : 32'(1 << STATUS_STAGED), 32'hffff_ffff, $sformatf(
+                   "STATUS after a REQ_ADDR write across a reset with PSLVERR %0d", error));
+
+    // TAB_DATA, calibration word 0 back to 1 + 0i by the reset
+    env.fresh_block(9);
+    env.reg_write(REG_TAB_ADDR, 32'h0);
+    reset_in_access(REG_TAB_DATA, 32'h0000_4000, error, waits);
+    env.reg_expect(REG_TAB_ADDR, error ? 32'h0 : 32'h1, 32'hffff_ffff, $sformatf(
+                   "TAB_ADDR after a TAB_DATA write across a reset with PSLVERR %0d", error));
+    env.reg_write(REG_TAB_ADDR, 32'h0);
+    env.reg_expect(
+        REG_TAB_DATA, error ? 32'h0000_3c00 : 32'h0000_4000, 32'hffff_ffff, $sformatf(
+        "calibration word 0 after a TAB_DATA write across a reset with PSLVERR %0d", error));
+
+    // REQ_PUSH with an address staged and the queue enabled before the reset
+    env.fresh_block(9);
+    env.select_cal(env.catalog[group[0]].cal);
+    row_addr = next_row_addr();
+    env.place_row(row_addr, env.catalog[group[0]].row, 32'hff);
+    env.reg_write(REG_REQ_ADDR, row_addr);
+    reset_in_access(REG_REQ_PUSH, {env.catalog[group[0]].lambda, env.catalog[group[0]].cell_idx},
+                    error, waits);
+    env.reg_expect(REG_REQ_TAG, error ? 32'h0 : 32'h1, 32'hffff_ffff, $sformatf(
+                   "REQ_TAG after a push across a reset with PSLVERR %0d", error));
+    env.reg_expect(REG_PUSH_ERR, error ? 32'hc : 32'h0, 32'hffff_ffff, $sformatf(
+                   "PUSH_ERR after a push across a reset with PSLVERR %0d", error));
+    env.cycles(2_000);
+    env.check(env.u_mem.ar_log.size() == env.ar_base + (error ? 0 : HK_ROW_BURSTS), $sformatf(
+              "%0d row reads after a push across a reset with PSLVERR %0d",
+              env.u_mem.ar_log.size() - env.ar_base,
+              error
+              ));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
   task automatic main();
@@ -299,6 +381,7 @@ module tb_top_ring_limits;
     queue_disabled();
     exokay_responses();
     short_reset();
+    resets_in_access();
     env.finish();
   endtask
 endmodule
