@@ -86,6 +86,57 @@ module tb_top_ring_limits;
   endtask
 
   // ---------------------------------------------------------------------------
+  // RING RESIZED WITH RECORDS UNREAD
+  // ---------------------------------------------------------------------------
+  // Only requests queued or in flight refuse a ring change, so the host may
+  // move and resize the ring while records wait unread in it. The writer
+  // then counts n - RING_RD against the new size and writes record n at
+  // RING_BASE + 32 * (n mod 2^RING_LOG) of the new ring (interface,
+  // Results and Where requests meet).
+  task automatic ring_resized();
+    localparam logic [31:0] SecondBase = RingBase + 32'h0000_1000;
+    localparam logic [31:0] ThirdBase = RingBase + 32'h0000_2000;
+    env.fresh_block(2);
+    env.select_cal(env.catalog[group[0]].cal);
+    for (int unsigned j = 0; j < 3; j++) begin
+      env.wait_queue(1'b1, 0, 20_000);
+      env.push_catalog(group[j%group.size()], next_row_addr());
+    end
+    env.wait_records(3, 20_000);
+    env.setup_ring(SecondBase, 0);
+    env.reg_expect(REG_RING_BASE, SecondBase, 32'hffff_ffff, "RING_BASE moved with records unread");
+    env.reg_expect(REG_RING_LOG, 32'h0, 32'hffff_ffff, "RING_LOG 0 with records unread");
+    env.push_catalog(group[0], next_row_addr());
+    env.cycles(Waiting);
+    env.check(env.seen.size() == 3, $sformatf(
+              "ring of one with three records unread: %0d records after %0d cycles (3 expected)",
+              env.seen.size(),
+              Waiting
+              ));
+    env.write_ring_rd(2);
+    env.cycles(Waiting);
+    env.check(env.seen.size() == 3, $sformatf(
+              "ring of one, RING_RD 2: %0d records after %0d cycles (3 expected)",
+              env.seen.size(),
+              Waiting
+              ));
+    env.write_ring_rd(3);
+    env.wait_records(4, 20_000);
+    env.setup_ring(ThirdBase, 3);
+    for (int unsigned j = 0; j < 3; j++) begin
+      env.wait_queue(1'b1, 0, 20_000);
+      env.push_catalog(group[j%group.size()], next_row_addr());
+    end
+    env.wait_records(7, 20_000);
+    env.check(env.expect_queue.size() == 0 && env.seen.size() == 7, $sformatf(
+              "ring moved twice: %0d of 7 records, %0d still expected",
+              env.seen.size(),
+              env.expect_queue.size()
+              ));
+    env.check_ring_wr("ring resized with records unread");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // BETWEEN WLAST AND THE WRITE RESPONSE
   // ---------------------------------------------------------------------------
   // A request stays in flight until its write response, and only the
@@ -377,6 +428,7 @@ module tb_top_ring_limits;
               "%0d unflagged catalog requests share one calibration", group.size()));
     top_of_space();
     largest_ring();
+    ring_resized();
     response_held();
     queue_disabled();
     exokay_responses();
