@@ -597,6 +597,68 @@ module tb_top_registers;
   endtask
 
   // ---------------------------------------------------------------------------
+  // SOLVER BUSY
+  // ---------------------------------------------------------------------------
+  // IQC_STATUS bit 1 shows the solver at work (interface, Registers). The
+  // corrector scripts mask it, so here one window of 2^14 frames is sent
+  // with estimation on and correction off, and IQC_STATUS is read in every
+  // transfer from the last sample until the set becomes pending. The busy
+  // bit must be seen set, and clear once the set is pending. The stream
+  // carries every sample unchanged, as correction stays off.
+  localparam int unsigned WindowFrames = 1 << HK_WLOG_MIN;
+  localparam int unsigned SolveLimit = 8_192;  // the specification's solver bound
+
+  logic [31:0] noise_state = 32'h7a31_c9e5;
+
+  task automatic solver_busy();
+    int unsigned busy_reads;
+    int unsigned reads;
+    longint unsigned start;
+    logic [31:0] status;
+    env.fresh_block(9);
+    env.reg_write(REG_IQC_CTRL, 32'(HK_WLOG_MIN) << IQC_WLOG_LSB | 32'(1 << IQC_ESTIMATE_EN));
+    env.reg_write(REG_IRQ_STATUS, 32'h3ff);
+    env.cycles(10);
+    for (int unsigned frame = 0; frame < WindowFrames; frame++) begin
+      for (int unsigned channel = 0; channel < HK_CHANNELS; channel++) begin
+        logic [31:0] value;
+        noise_state = noise_state ^ (noise_state << 13);
+        noise_state = noise_state ^ (noise_state >> 17);
+        noise_state = noise_state ^ (noise_state << 5);
+        value = {{3{noise_state[31]}}, noise_state[31:19], {3{noise_state[15]}}, noise_state[15:3]};
+        env.u_adc.push_sample(HK_CHAN_W'(channel), value[15:0], value[31:16], 1'b0, value);
+      end
+    end
+    while (env.u_adc.pending() != 0) @(posedge env.clk);
+    env.reg_expect(REG_IQC_STATUS, 32'h0, 32'h0000_0001, "no set pending before the window ends");
+    busy_reads = 0;
+    reads = 0;
+    start = env.cycle;
+    forever begin
+      env.reg_read(REG_IQC_STATUS, status);
+      reads++;
+      if (status[1]) busy_reads++;
+      if (status[0] || env.cycle - start > SolveLimit + 200) break;
+    end
+    env.note($sformatf(
+             "IQC_STATUS read %0d times until the set was pending, busy in %0d, %0d cycles",
+             reads,
+             busy_reads,
+             env.cycle - start
+             ));
+    env.check(status[0], $sformatf(
+              "set pending within %0d cycles of the last sample", SolveLimit + 200));
+    env.check(
+        busy_reads != 0, $sformatf(
+        "IQC_STATUS solver busy seen while the set was solved (%0d of %0d reads)", busy_reads, reads
+        ));
+    env.reg_expect(REG_IQC_STATUS, 32'h1, 32'h0000_0003, "set pending and solver idle");
+    env.reg_expect(REG_IQC_WINDOWS, 32'h1, 32'hffff_ffff, "one set solved");
+    env.reg_expect(REG_IRQ_STATUS, 32'(1 << IRQ_IQC_SOLVED), 32'(1 << IRQ_IQC_SOLVED),
+                   "IQC_SOLVED set");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
   task automatic main();
@@ -627,6 +689,7 @@ module tb_top_registers;
     right_after();
     busy_end();
     sequence_race();
+    solver_busy();
     env.finish();
   endtask
 endmodule
