@@ -317,8 +317,11 @@ use the model's files.
        ring writes and a ``TAB_DATA`` read right after a push (PSLVERR), a
        push right after ``QUEUE_EN`` is set or cleared, a ``TAB_DATA`` write
        decided one cycle before and one after the last write response
-       (refused, then accepted), and a channel sequence error timed before,
-       in and after the setup cycle of a write that clears ``IQC_SEQ``
+       (refused, then accepted), a channel sequence error timed before,
+       in and after the setup cycle of a write that clears ``IQC_SEQ``, and
+       the solver busy bit of ``IQC_STATUS``, which the corrector scripts
+       mask, read in every transfer while one window of 2^14 frames is
+       solved
    * - ``top_ring_limits``
      - at proof size, a four-record ring at 0xffffffc0 that wraps to
        address 0, ``RING_LOG`` 15 with ``RING_RD`` 0x8000 and 0x8001, the
