@@ -340,7 +340,9 @@ use the model's files.
        only after all its data and one that takes data only after the
        address, each of AR, R, AW, W and B held for 3,000 cycles where the
        block waits on it, a reset with a record's data taken and its
-       address held, and the latency of 16 requests behind a full queue
+       address held, a memory that answers one cycle after AR and WLAST,
+       with and without random gaps, and the latency of 16 requests behind
+       a full queue
        with every write response 64 cycles after its WLAST, the limit of
        the specification's Latency bound, all records against the model
 

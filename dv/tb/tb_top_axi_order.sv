@@ -194,6 +194,37 @@ module tb_top_axi_order;
   endtask
 
   // ---------------------------------------------------------------------------
+  // FAST MEMORY
+  // ---------------------------------------------------------------------------
+  // The other tests use a 64-cycle memory. Here the first R beat follows
+  // its AR handshake by one cycle and BVALID follows WLAST at once, so row
+  // beats arrive while the later bursts of the row are still being
+  // requested, first with every channel ready and then with random gaps.
+  task automatic fast_memory();
+    env.fresh_block(9);
+    env.select_cal(env.catalog[group[0]].cal);
+    env.u_mem.read_latency = 0;
+    env.u_mem.write_latency = 0;
+    env.monitor_consume = 1'b1;
+    for (int unsigned pass = 0; pass < 2; pass++) begin
+      if (pass == 1) begin
+        env.u_mem.set_seed(7);
+        env.u_mem.set_backpressure(50);
+      end
+      for (int unsigned j = 0; j < 6; j++) begin
+        env.wait_queue(1'b1, 0, 50_000);
+        push_group(1);
+      end
+      wait_all(pass ? "fast memory with random gaps" : "fast memory");
+    end
+    env.monitor_consume = 1'b0;
+    env.u_mem.set_backpressure(100);
+    env.u_mem.read_latency  = 64;
+    env.u_mem.write_latency = 4;
+    env.check_ring_wr("fast memory");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // LATENCY WITH LATE WRITE RESPONSES
   // ---------------------------------------------------------------------------
   // The bound holds with the ring not full, the write channel ready and each
@@ -255,6 +286,7 @@ module tb_top_axi_order;
     env.check(group.size() >= 3, $sformatf(
               "%0d unflagged catalog requests share one calibration", group.size()));
     write_orders();
+    fast_memory();
     long_stalls();
     reset_address_pending();
     late_responses();
