@@ -325,7 +325,9 @@ use the model's files.
    * - ``top_ring_limits``
      - at proof size, a four-record ring at 0xffffffc0 that wraps to
        address 0, ``RING_LOG`` 15 with ``RING_RD`` 0x8000 and 0x8001, the
-       ring moved and resized while records wait unread in it,
+       ring moved and resized while records wait unread in it, every
+       register but ``TAB_DATA`` read over and over while eight requests
+       run,
        ``STATUS``, ``RING_WR`` and ``DONE`` between WLAST and a write
        response held 600 cycles, ``QUEUE_EN`` cleared with the queue full
        (the queued requests still run), EXOKAY on a row beat and on a

@@ -137,6 +137,76 @@ module tb_top_ring_limits;
   endtask
 
   // ---------------------------------------------------------------------------
+  // READS UNDER TRAFFIC
+  // ---------------------------------------------------------------------------
+  // Every mapped register but TAB_DATA is read over and over while eight
+  // requests run. No read may fail or change anything, the fixed and
+  // host-written registers must read as written, and the records must be
+  // the model's.
+  task automatic reads_under_traffic();
+    reg_info_t map[$];
+    bit done;
+    int unsigned reads;
+    register_map(map);
+    env.fresh_block(9);
+    env.select_cal(env.catalog[group[0]].cal);
+    env.reg_write(REG_TAB_ADDR, 32'h0001_0003);
+    env.monitor_consume = 1'b1;
+    done = 1'b0;
+    reads = 0;
+    fork
+      begin
+        for (int unsigned j = 0; j < 8; j++) begin
+          env.wait_queue(1'b1, 0, 20_000);
+          env.push_catalog(group[j%group.size()], next_row_addr());
+        end
+        env.wait_records(8, 50_000);
+        done = 1'b1;
+      end
+      while (!done) begin
+        foreach (map[k]) begin
+          logic [31:0] data;
+          logic error;
+          if (map[k].addr == REG_TAB_DATA) continue;
+          // one idle cycle, so that the record monitor gets the bus for RING_RD
+          env.cycles(1);
+          env.reg_read_status(map[k].addr, data, error);
+          reads++;
+          if (error)
+            env.check(1'b0, $sformatf("read of %s under traffic gave PSLVERR", map[k].name));
+          case (map[k].addr)
+            REG_ID, REG_IQC_CTRL, REG_IQC_CQQ, REG_REQ_PUSH, REG_IQC_CIQ, REG_IQC_DC:
+            if (data != map[k].reset_value) begin
+              env.check(
+                  1'b0, $sformatf(
+                  "%s read %h under traffic, expected %h", map[k].name, data, map[k].reset_value));
+            end
+            REG_CTRL, REG_RING_BASE, REG_RING_LOG, REG_TAB_ADDR: begin
+              logic [31:0] wanted;
+              wanted = (map[k].addr == REG_CTRL) ? 32'h1 : (map[k].addr == REG_RING_BASE) ?
+                  RingBase : (map[k].addr == REG_RING_LOG) ? 32'd9 : 32'h0001_0003;
+              if (data != wanted) begin
+                env.check(1'b0, $sformatf(
+                          "%s read %h under traffic, written %h", map[k].name, data, wanted));
+              end
+            end
+            default: ;
+          endcase
+        end
+      end
+    join
+    env.monitor_consume = 1'b0;
+    env.check(env.expect_queue.size() == 0 && env.seen.size() == 8, $sformatf(
+              "reads under traffic: %0d reads, %0d of 8 records, %0d still expected",
+              reads,
+              env.seen.size(),
+              env.expect_queue.size()
+              ));
+    env.reg_expect(REG_TAB_ADDR, 32'h0001_0003, 32'hffff_ffff, "TAB_ADDR after the reads");
+    env.check_ring_wr("reads under traffic");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // BETWEEN WLAST AND THE WRITE RESPONSE
   // ---------------------------------------------------------------------------
   // A request stays in flight until its write response, and only the
@@ -429,6 +499,7 @@ module tb_top_ring_limits;
     top_of_space();
     largest_ring();
     ring_resized();
+    reads_under_traffic();
     response_held();
     queue_disabled();
     exokay_responses();
