@@ -317,8 +317,9 @@ use the model's files.
        ring writes and a ``TAB_DATA`` read right after a push (PSLVERR), a
        push right after ``QUEUE_EN`` is set or cleared, a ``TAB_DATA`` write
        decided one cycle before and one after the last write response
-       (refused, then accepted), a channel sequence error timed before,
-       in and after the setup cycle of a write that clears ``IQC_SEQ``, and
+       (refused, then accepted), a channel sequence error and a stream
+       discard each timed before, in and after the setup cycle of a write
+       that clears its bit (``IQC_SEQ``, ``IQC_DISCARD``), and
        the solver busy bit of ``IQC_STATUS``, which the corrector scripts
        mask, read in every transfer while one window of 2^14 frames is
        solved

@@ -597,6 +597,99 @@ module tb_top_registers;
   endtask
 
   // ---------------------------------------------------------------------------
+  // STREAM DISCARD AGAINST A CLEARING WRITE
+  // ---------------------------------------------------------------------------
+  // The same race for IQC_DISCARD. The sink holds TREADY low, so one beat
+  // is held and the next sample is discarded at the output stage. Its
+  // cycle is again taken from irq_o in a first run.
+  function automatic void queue_discard();
+    logic [HK_CHAN_W-1:0] channel;
+    channel = HK_CHAN_W'(channel_next % HK_CHANNELS);
+    bad_channel = channel;
+    bad_armed = 1'b1;
+    env.u_adc.push_sample(channel, 16'h2468, 16'h1357, 1'b0, 32'h1357_2468);
+    channel_next = (channel_next + 1) % HK_CHANNELS;
+  endfunction
+
+  task automatic hold_one_beat();
+    env.u_sink.ready_pct = 0;
+    env.cycles(4);
+    env.u_adc.push_sample(HK_CHAN_W'(channel_next % HK_CHANNELS), 16'h1111, 16'h2222, 1'b0,
+                          32'h2222_1111);
+    channel_next = (channel_next + 1) % HK_CHANNELS;
+    env.cycles(10);
+  endtask
+
+  task automatic discard_race();
+    int unsigned outcomes[int];
+    int offset;
+    int unsigned discards_expected;
+    env.reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_IQC_DISCARD));
+    env.reg_write(REG_IRQ_STATUS, 32'h3ff);
+    env.cycles(10);
+    env.check(!env.irq, "irq_o low before the first discard");
+
+    // first run: the event cycle from irq_o
+    hold_one_beat();
+    irq_rise_cycle = 0;
+    queue_discard();
+    env.cycles(20);
+    offset = int'(irq_rise_cycle) - 2 - int'(bad_sample_cycle);
+    env.note($sformatf(
+             "discarded sample on the ports in cycle %0d, irq_o rises in cycle %0d",
+             bad_sample_cycle,
+             irq_rise_cycle
+             ));
+    env.check(irq_rise_cycle > bad_sample_cycle && offset >= 0 && offset <= 8, $sformatf(
+              "discard %0d cycles after its sample reached the ports", offset));
+    env.u_sink.ready_pct = 100;
+    env.cycles(10);
+    discards_expected = 1;
+
+    for (int unsigned trial = 0; trial < RaceTrials + 4; trial++) begin
+      int delta;
+      logic error;
+      int unsigned waits;
+      logic [IRQ_BITS-1:0] expected;
+      hold_one_beat();
+      env.reg_write(REG_IRQ_STATUS, 32'h3ff);
+      env.cycles(10);
+      fork
+        queue_discard();
+        begin
+          env.cycles(trial);
+          env.u_apb.write(REG_IRQ_STATUS, 32'(1 << IRQ_IQC_DISCARD), error, waits);
+        end
+      join
+      env.cycles(12);
+      discards_expected++;
+      delta = int'(bad_sample_cycle) + offset - int'(clear_setup_cycle);
+      expected = (delta >= 0) ? 10'(1 << IRQ_IQC_DISCARD) : '0;
+      if (outcomes.exists(delta)) outcomes[delta]++;
+      else outcomes[delta] = 1;
+      env.check(!error, "IRQ_STATUS write without PSLVERR");
+      env.check_irq(expected, 10'(1 << IRQ_IQC_DISCARD), 10'(1 << IRQ_IQC_DISCARD), $sformatf(
+                    "discard %0d cycles after the clearing write's setup cycle", delta));
+      env.u_sink.ready_pct = 100;
+      env.cycles(10);
+    end
+    env.check(outcomes.exists(-1) && outcomes.exists(0) && outcomes.exists(1), $sformatf(
+              "discards one cycle before, in and after the setup cycle: %0d, %0d, %0d",
+              outcomes.exists(
+                  -1
+              ) ? outcomes[-1] : 0,
+              outcomes.exists(
+                  0
+              ) ? outcomes[0] : 0,
+              outcomes.exists(
+                  1
+              ) ? outcomes[1] : 0
+              ));
+    env.reg_expect(REG_IQC_DISCARDS, 32'(discards_expected), 32'hffff_ffff,
+                   "IQC_DISCARDS counts every discarded sample");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // SOLVER BUSY
   // ---------------------------------------------------------------------------
   // IQC_STATUS bit 1 shows the solver at work (interface, Registers). The
@@ -689,6 +782,7 @@ module tb_top_registers;
     right_after();
     busy_end();
     sequence_race();
+    discard_race();
     solver_busy();
     env.finish();
   endtask
