@@ -5,8 +5,10 @@ dv/tb/tb_top_apb.sv
 dv/tb/tb_top_arith.sv
 dv/tb/tb_top_irq_race.sv
 dv/tb/tb_top_queue_race.sv
+dv/tb/tb_top_registers.sv
 dv/tb/tb_top_reset.sv
 dv/tb/tb_top_ring.sv
+dv/tb/tb_top_ring_limits.sv
 dv/tb/tb_top_shared.sv
 dv/tb/tb_iqc_top_race.sv
 dv/tb/tb_iqc_top_reject.sv
