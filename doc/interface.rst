@@ -153,7 +153,8 @@ they were in that cycle, the push rules and table refusals see the state of
 that cycle, and a write takes effect in the next cycle, the first cycle of
 the access phase. The rules below that speak of one cycle mean these cycles.
 An access phase whose setup phase fell in reset is decided in its first
-cycle and takes one wait state.
+cycle and takes one wait state. Bits outside a register's fields read as
+zero and ignore writes.
 
 .. list-table::
    :header-rows: 1
@@ -337,7 +338,7 @@ status bits under their enables, registered.
      - a record's write response is not OKAY
    * - 3
      - ``REQ_FLAGGED``
-     - a record with nonzero flags is written
+     - the write response of a record with nonzero flags arrives
    * - 4
      - ``IQC_SEQ``
      - an ADC channel arrives out of order
