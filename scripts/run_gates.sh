@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Gate-level tests in Icarus: run_gates.sh BUILD_DIR [PRODUCTION_NETLIST]
 # GATES_RUNS picks runs out of proof_requests, proof_stream, production,
-# spec_macros and ctl_unit.
+# spec_macros, ctl_unit and regfile_macros.
 set -uo pipefail
 root="$(cd "$(dirname "$0")/.." && pwd)"
 build="$(mkdir -p "$1" && cd "$1" && pwd)"
@@ -12,10 +12,10 @@ cd "$root"
 export TMPDIR=/tmp
 passed=0
 failed=0
-runs=" ${GATES_RUNS:-proof_requests proof_stream production spec_macros ctl_unit} "
+runs=" ${GATES_RUNS:-proof_requests proof_stream production spec_macros ctl_unit regfile_macros} "
 for name in $runs; do
   case "$name" in
-    proof_requests | proof_stream | production | spec_macros | ctl_unit) ;;
+    proof_requests | proof_stream | production | spec_macros | ctl_unit | regfile_macros) ;;
     *) echo "run_gates: unknown run $name in GATES_RUNS"; echo "0 passed, 1 failed"; exit 1 ;;
   esac
 done
@@ -69,12 +69,15 @@ synthesize() {
 }
 
 # The proof-size top, and at production size the units that hold the RAM
-# macros (hk_spec) or the request queue (hk_ctl).
+# macros (hk_spec) or the request queue (hk_ctl). The substitution of hk_chol
+# holds the register file macros, and its layout size keeps each chain slice
+# and z file as in production.
 if wanted proof_requests || wanted proof_stream; then
   synthesize proof hk_rsp "-D HK_PROOF_SIZE"
 fi
 wanted spec_macros && synthesize spec_macros hk_spec ""
 wanted ctl_unit && synthesize ctl_unit hk_ctl ""
+wanted regfile_macros && synthesize regfile_macros hk_chol_subst "-D HK_LAYOUT_LANES=4 -D HK_LAYOUT_ANGLES=64"
 netlist[production]="$production"
 
 # CELL MODELS
@@ -143,6 +146,7 @@ fi
 wanted production && compile production tb_gates ""
 wanted spec_macros && compile spec_macros tb_gates_spec ""
 wanted ctl_unit && compile ctl_unit tb_gates "-D HK_GATES_CTL"
+wanted regfile_macros && compile regfile_macros tb_gates_subst ""
 
 # RUNS
 # simulate RUN BUILD PLUSARGS... starts one run in the background.
@@ -178,6 +182,14 @@ wanted spec_macros && simulate spec_macros spec_macros \
   +spec_vectors="$build/vectors/spec/spec_prod.txt"
 wanted ctl_unit && simulate ctl_unit ctl_unit +vectors="$build/vectors/model" \
   +script=host_directed +records=0 +watchdog=2000000
+if wanted regfile_macros; then
+  if ! python3 dv/gates/gen_gates_subst.py --chol "$build/vectors/chol/chol_prod.txt" \
+      --out "$build/vectors/gates" >"$work/subst.log" 2>&1; then
+    cat "$work/subst.log"
+    fail subst_vectors "substitution case generation failed"
+  fi
+  simulate regfile_macros regfile_macros +subst_vectors="$build/vectors/gates/subst_gates.txt"
+fi
 wait
 
 # RESULTS
@@ -200,6 +212,7 @@ for name in $runs; do
   case " ${run_args[$name]} " in *" +script="*) wanted+=("GATES records") ;; esac
   case " ${run_args[$name]} " in *" +stream="*) wanted+=("GATES stream") ;; esac
   case " ${run_args[$name]} " in *" +spec_vectors="*) wanted+=("GATES table" "GATES cases") ;; esac
+  case " ${run_args[$name]} " in *" +subst_vectors="*) wanted+=("GATES cases" "GATES z files") ;; esac
   [ "$name" = ctl_unit ] && wanted+=("GATES requests")
   missing=""
   for line in "${wanted[@]}"; do
