@@ -370,6 +370,12 @@ in reset where the specification says so. A run passes when it ends with
      - the model's production host script ``host_directed``, every register
        read, every record bit for bit and every popped descriptor
      - none, the request queue is 32 words of 80 bits in flops
+   * - ``regfile_macros``
+     - ``hk_chol_subst`` at ``HK_LAYOUT_LANES=4`` and ``HK_LAYOUT_ANGLES=64``
+     - the 26 cases of ``chol_prod.txt`` (``dv/tb/gen_chol_vectors.py``) on
+       angles 0 to 63, every lane operand, denominator, release and
+       steering read and its cycle
+     - the four ``fakeregfile_128x64`` z files
 
 ``spec_macros`` writes all 2,048 steering words with the bench's own data
 and reads every address of every bank through the steering port and 512
@@ -397,11 +403,35 @@ Every record burst must carry ID 0, two beats of 16 bytes, INCR and zero
 lock, cache and protection. The corrector configuration outputs are not
 checked, because no input of that part moves.
 
-No gate-level run puts traffic through ``fakeregfile_128x64``. Its only
-instance at production size is the z file of each ``hk_chol_chains`` slice
-in ``hk_chol``, which needs the lanes of ``hk_cfma`` and a Cholesky-side
-bench to run, and the request queue of ``hk_ctl`` is below the 4,096 bits at
-which the wrapper takes a macro.
+``regfile_macros`` synthesizes the substitution of ``hk_chol`` at the size
+of its layout. Each of its four chain slices keeps the 16 chains of
+production, so each z file is a ``fakeregfile_128x64`` as in ``hk_chol``.
+``dv/gates/gen_gates_subst.py`` takes the cases of the chol unit test and
+traces every lane step of angles 0 to 63 with the model's lane arithmetic.
+The trace must end on the z values and denominators of the case file and on
+the model's own substitution of each angle, or the generator stops.
+
+The bench plays the neighbours of ``hk_chol_subst``. The factor store answers
+in the cycle after a read and holds its data. The steering banks answer in
+the cycle after a read and give unknown data in every other cycle. A lane
+stand-in compares each issued operation with the model's step for its lane,
+chain and step slot, and only an exact match gets the model's result back
+six cycles later. A z value read from a wrong word therefore spoils that
+operation and every later step of its chain. Cycles without a result of the
+unit carry results of the covariance owner, and half of these take a
+destination that the unit has just used. The pivot pairs are unknown between
+cases.
+
+Each magnitude step writes one z value per chain and each update step reads
+one. The write of the last chain of a step falls on the edge of the first
+read of the next step, so reads beside and right after writes to other words
+come in every row. The bench counts this traffic at the pins of each macro
+and fails when a z file has none of either kind. Cases run back to back,
+each started in the first cycle that the unit allows or up to three cycles
+later. One case is cut by a reset in the middle of its substitution and
+starts again in the first cycle after that reset, over the z words it had
+written. The factorization, the factor store and the lanes are not in this
+netlist, so the run does not cover their gates.
 
 The last run of the two unit runs, ``GATES_RUNS="spec_macros ctl_unit"
 make gates`` at commit 5939319, gave the figures below.
@@ -430,6 +460,37 @@ make gates`` at commit 5939319, gave the figures below.
      - 20 s
      - 15,801
      - passed, 17,339 checks
+
+``GATES_RUNS=regfile_macros`` with the script of ``make gates``, after
+``make vectors``, gave the figures below at commit e00455f. The synthesis
+time is that of the first synthesis of the netlist with the script's flow
+command. The runs of the script itself found the netlist up to date.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Synthesis
+     - Compile
+     - Run
+     - Cycles
+     - Result
+   * - ``regfile_macros``
+     - 26,319
+     - 54 s
+     - 2 s
+     - 406 s
+     - 63,740
+     - passed, 455,045 checks
+
+All 253,452 lane operations of the 27 runs equalled the model's steps, and
+all 1,664 denominators the case file's. Each of the four z files took 6,692
+writes and 49,968 reads, 392 of those reads beside a write to another word
+and 784 in the cycle after one. A copy of ``fakeregfile_128x64`` that reads
+the word next to the addressed one (address bit 0 inverted) fails the run
+from the first update that reads a z value, with 249,996 lane operations
+different.
 
 Coverage
 --------
