@@ -103,9 +103,9 @@ of the cores and a test run takes one.
 - `make model` runs the 500-trial precision study of the bit-exact model,
   and `make synth` synthesizes and times the production-size design with
   the OpenROAD flow.
-- `make gates` synthesizes the proof-size top with the same flow and
-  configuration (`HK_DEFINES="-D HK_PROOF_SIZE"`) and runs the testbench of
-  `dv/gates/` on the netlist in Icarus Verilog 13, with functional models of
+- `make gates` synthesizes the proof-size top (`HK_DEFINES="-D
+  HK_PROOF_SIZE"`) and three units with the same flow and configuration and
+  runs the testbenches of `dv/gates/` on the netlists in Icarus Verilog 13, with functional models of
   the standard cells and our models of the two memory macros.
   `scripts/gen_cell_models.py` writes the cell models into the build folder
   from the `function` and `ff` groups of the platform's RVT Liberty files,
@@ -115,14 +115,23 @@ of the cores and a test run takes one.
   ahead only if every output agrees. Icarus runs the generated models about
   three times as fast. Every run starts from unknown state and checks, from
   the first clock edge in reset on, that `pready_o`, `pslverr_o`, the AXI4
-  valids and readies, `m_axis_tvalid_o` and `irq_o` are known. Three runs
-  go in parallel: the corrector stream `iqc_gates`, the model's directed
-  host script (every record bit for bit), and a reset of the production
-  netlist that `make synth` leaves (or `GATES_NETLIST`).
+  valids and readies, `m_axis_tvalid_o` and `irq_o` are known. The runs
+  go in parallel. Three are of the whole top: the corrector stream
+  `iqc_gates`, the model's directed host script (every record bit for bit),
+  and a reset of the production netlist that `make synth` leaves (or
+  `GATES_NETLIST`).
+  Three unit runs put traffic through the memory macros and the request
+  path: `spec_macros` runs `hk_spec` on its unit
+  vectors through all eight `fakeram7_256x32` banks, `regfile_macros` runs
+  `hk_chol_subst` at its layout size (four chain slices as in production,
+  each z file a `fakeregfile_128x64`) on the Cholesky unit cases through a
+  lane stand-in that answers with the model's results, and `ctl_unit` runs
+  `hk_ctl` on the model's production host script with the testbench in
+  place of its neighbours. Each has a reset in mid-work.
   `GATES_STREAM_CYCLES=N` and `GATES_RECORDS=N` cut the two proof-size runs
   short, and `GATES_RUNS` picks some of the runs `proof_requests`,
-  `proof_stream` and `production` (the proof-size synthesis is skipped when
-  neither proof-size run is picked).
+  `proof_stream`, `production`, `spec_macros`, `regfile_macros` and
+  `ctl_unit` (a synthesis is skipped when no run needs its netlist).
 - `iqc_gates` is written by `dv/gates/gen_gates_stream.py` from the
   corrector model. It reaches the first coefficient swap as early as the
   corrector allows: one 2^14-frame window of all 16 channels from the
