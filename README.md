@@ -158,7 +158,7 @@ of the cores and a test run takes one.
 | line and branch coverage over `rtl/`, after exclusions | 90 % each | 100 % of lines (2,514) and of branches (1,036), every unit at 100 %, at commit 37bab2c | `make coverage` |
 | cover points of the test plan hit | all | 28 of 28, fewest hits 3 (`IqcSolveAtSwap`) | `make coverage` |
 | whole-top proof at proof size: one record per push, push order, latency bound | proved | unbounded, k-induction depth 8 | `make formal` (`top_order`) |
-| setup slack at 2,500 ps, slow corner, full design at production size | 0 ps or more | 130.5 ps after pre-placement buffering (the covariance update of the `hk_sfu` solver), 354.0 ps before it, no endpoint failing, 633,871 cells, at commit 5dbe996 | `make synth` |
+| setup slack at 2,500 ps, slow corner, full design at production size | 0 ps or more | 207.4 ps after pre-placement buffering (the covariance update of the `hk_sfu` solver), 398.7 ps before it, 0 of 74,221 endpoints failing, 631,720 cells, at commit 16deaae | `make synth` |
 | records bit-exact, proof-size netlist in Icarus from unknown state | all | 59 of 59, the whole directed host script with a reset in it, 21,545 cycles, netlist of commit 5dbe996 | `make gates` |
 | control outputs known after reset from unknown state, proof-size and production netlists | known | from `rst_n` falling, before the first clock edge, on every later cycle of each run, netlists of commit 5dbe996 | `make gates` |
 | time of `make lint elab test`, clean clone, 8 cores | 10 minutes | 17.7 minutes, with the pip installs and the vectors, before the top-level tests shared their builds; at commit 37bab2c the tests with the vectors took 13.6 minutes (815 s) with two unit layouts on 6 of the cores alongside (not timed on a quiet machine) | `.ci/run` |
@@ -301,13 +301,9 @@ Each line is a check that is not met or not built, with its reason.
   the sum store, so every RTL test checks that no user takes such data.
   The request queue reads the word being pushed on purpose and drops it.
   `ReadNotWritten` is checked in simulation only, not proved.
-- The `make synth` figures are from commit 5dbe996. Later commits made the
-  corrector's channel wrap follow the built channel count, derived the
-  width of the lane work countdown (12 bits instead of 13 at production
-  size), gave the two-port RAM wrapper a reset port for its assertions,
-  made register reads of absent channels read zero and changed index
-  widths and compares. At production size these change no behaviour, but
-  the full design has not been synthesized again since.
+- The `make synth` figures are from commit 16deaae. Later commits change
+  comments, formatting and assertions in `rtl/`, which synthesis does not
+  see, and no logic.
 - `make synth` times data pins before placement with ideal clocks and wire
   load models, so its slack does not include placement, wires or the clock
   tree, and hold is not checked there (ideal clocks show up to 49 ps of hold
