@@ -41,8 +41,7 @@ module hk_fp_round
   // ---------------------------------------------------------------------------
   // NORMALIZE AND ROUND
   // ---------------------------------------------------------------------------
-  // A result below the normal range is shifted right to exponent one, so the
-  // rounding point moves up and the carry of a round-up lands in the exponent.
+  // denormalize below normal range
   always_comb begin
     norm = mag_i << lzc_i;
     shift_full = EXP_ONE - exp_i;

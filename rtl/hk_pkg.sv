@@ -13,19 +13,19 @@ package hk_pkg;
 `else
   localparam int unsigned HK_ROW_LEN = 48;
 `ifdef HK_LAYOUT_SUB_LEN
-  // shorter subarray, only for the layout of hk_cov or the factor of hk_chol alone
+  // hk_cov and hk_chol_factor layouts only
   localparam int unsigned HK_SUB_LEN = `HK_LAYOUT_SUB_LEN;
 `else
   localparam int unsigned HK_SUB_LEN = 16;
 `endif
 `ifdef HK_LAYOUT_LANES
-  // fewer identical lanes, only for the layout of a large unit alone
+  // single-unit layouts only
   localparam int unsigned HK_LANES = `HK_LAYOUT_LANES;
 `else
   localparam int unsigned HK_LANES = 8;
 `endif
 `ifdef HK_LAYOUT_ANGLES
-  // fewer angles, only for the layout of the substitution of hk_chol alone
+  // substitution layout only
   localparam int unsigned HK_ANGLES = `HK_LAYOUT_ANGLES;
 `else
   localparam int unsigned HK_ANGLES = 128;
@@ -33,7 +33,7 @@ package hk_pkg;
   localparam int unsigned HK_QUEUE_DEPTH = 32;
 `endif
 `ifdef HK_LAYOUT_CHANNELS
-  // fewer identical channel slices, only for the layout of hk_iqc alone
+  // hk_iqc layout only
   localparam int unsigned HK_CHANNELS = `HK_LAYOUT_CHANNELS;
 `else
   localparam int unsigned HK_CHANNELS = 16;
@@ -66,8 +66,7 @@ package hk_pkg;
   // ---------------------------------------------------------------------------
   // CYCLE BUDGET
   // ---------------------------------------------------------------------------
-  // Every phase length below is static, and each unit asserts that it keeps
-  // its own. The latency bound is their sum.
+  // static phase lengths
   localparam int unsigned HK_FETCH_LEAD = 192;
   localparam int unsigned HK_CAL_CYCLES = HK_ROW_LEN * 3 / 4 + 10;  // last R beat to row ready
   localparam int unsigned HK_COV_ISSUE = HK_SNAPSHOTS * HK_COV_PERIOD;
@@ -79,14 +78,14 @@ package hk_pkg;
   localparam int unsigned HK_SUB_CYCLES = HK_SUB_ISSUE + HK_LANE_STAGES + 2;
   localparam int unsigned HK_SPEC_CYCLES = HK_ANGLES / 2 + HK_SFU_LAT + 12;
   localparam int unsigned HK_WRITE_CYCLES = 8;
-  // lane occupancy from covariance start to the last substitution issue
+  // lane work per request
   localparam int unsigned HK_LANE_WORK = HK_COV_CYCLES + HK_FB_CYCLES + HK_CHOL_CYCLES +
       HK_SUB_ISSUE;
   localparam int unsigned HK_LATENCY_BOUND = HK_FETCH_LEAD + HK_CAL_CYCLES + HK_COV_CYCLES +
       HK_FB_CYCLES + HK_CHOL_CYCLES + HK_SUB_CYCLES + HK_SPEC_CYCLES + HK_WRITE_CYCLES;
   localparam int unsigned HK_LATENCY_TARGET = 4600;
   localparam int unsigned HK_PERIOD_TARGET = 4800;
-  // lane work countdown, also compared with the fetch lead
+  // countdown range
   localparam int unsigned HK_COUNT_MAX =
       (HK_LANE_WORK > HK_FETCH_LEAD) ? HK_LANE_WORK : HK_FETCH_LEAD;
   localparam int unsigned HK_COUNT_W = $clog2(HK_COUNT_MAX + 1);
@@ -124,7 +123,7 @@ package hk_pkg;
   localparam int unsigned HK_TAB_RD_LAT = 2;
   localparam int unsigned HK_EXP_W = 16;
 
-  // corrector
+  // corrector widths
   localparam int unsigned HK_SAMPLE_W = 16;
   localparam int unsigned HK_CHAN_W = 4;
   localparam int unsigned HK_WLOG_MIN = 14;
@@ -146,18 +145,18 @@ package hk_pkg;
   function automatic bit hk_sizes_ok();
     bit ok;
     ok = 1'b1;
-    // the averaging scales by 1/M as a power of two
+    // power-of-two subarray
     if ((HK_SUB_LEN & (HK_SUB_LEN - 1)) != 0) begin
       $error("hk_pkg: HK_SUB_LEN %0d is not a power of two", HK_SUB_LEN);
       ok = 1'b0;
     end
-    // TAB_ADDR has a fixed 12-bit index
+    // fixed 12-bit table index
     if (HK_STEER_WORDS > 2 ** HK_TAB_ADDR_W) begin
       $error("hk_pkg: %0d steering words do not fit the %0d-bit table index", HK_STEER_WORDS,
              HK_TAB_ADDR_W);
       ok = 1'b0;
     end
-    // channel numbers, the coefficient select and the reject words hold 16
+    // at most 16 channels
     if (HK_CHANNELS > 2 ** HK_CHAN_W) begin
       $error("hk_pkg: %0d channels do not fit the %0d-bit channel number", HK_CHANNELS, HK_CHAN_W);
       ok = 1'b0;
@@ -192,8 +191,7 @@ package hk_pkg;
   // ---------------------------------------------------------------------------
   // LANE OPERATION FORMAT
   // ---------------------------------------------------------------------------
-  // Each lane computes RNE32(s1*a*b + s2*c*d + e) per real part. The opcode
-  // picks a, b, c, d and the signs from x, y and e.
+  // lane opcodes
   typedef enum logic [2:0] {
     LOP_MAC    = 3'd0,  // e + x*y
     LOP_MACC   = 3'd1,  // e + x*conj(y)
@@ -220,7 +218,7 @@ package hk_pkg;
 
   typedef struct packed {
     logic invalid;  // inf*0 or opposite infinities in either real unit
-    logic nan;  // NaN result in either real unit
+    logic nan;  // NaN in either real unit
   } lane_status_t;
 
   typedef struct packed {
@@ -258,14 +256,14 @@ package hk_pkg;
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic [7:0] reserved;
-    logic lane_nan;  // a lane result was NaN
+    logic lane_nan;  // NaN lane result
     logic reserved_6;  // reads as zero
-    logic lane_invalid;  // a lane operation was invalid
+    logic lane_invalid;  // invalid lane operation
     logic scale_invalid;  // largest loaded diagonal not positive and finite
-    logic den_nan;  // a Capon denominator was NaN
-    logic pivot_clamp;  // a pivot was clamped to the loading floor
-    logic read_error;  // a row beat returned an error response
-    logic row_nonfinite;  // NaN or infinity in the calibrated row
+    logic den_nan;  // NaN Capon denominator
+    logic pivot_clamp;  // pivot clamped to floor
+    logic read_error;  // row beat error response
+    logic row_nonfinite;  // nonfinite calibrated row
   } req_flags_t;
 
   typedef struct packed {
@@ -288,7 +286,7 @@ package hk_pkg;
     f32_t floor;  // loading floor after scaling
   } chol_ctx_t;
 
-  // 32-byte record, two 128-bit beats, little-endian from the tag upward
+  // two-beat result record
   typedef struct packed {
     f32_t [HK_PEAKS-1:0] power;
     logic [HK_PEAKS-1:0][15:0] angle;
@@ -355,7 +353,7 @@ package hk_pkg;
     logic [HK_WLOG_W-1:0] wlog;
   } iqc_cfg_t;
 
-  // single-cycle event pulses towards the register block
+  // corrector event pulses
   typedef struct packed {
     logic seq_error;
     logic solved;
@@ -447,7 +445,7 @@ package hk_pkg;
   // ---------------------------------------------------------------------------
   // INDEX MAPS
   // ---------------------------------------------------------------------------
-  // upper-triangle element (m, n), m <= n, in row-major order
+  // row-major upper-triangle index
   function automatic int unsigned hk_elem_index(input int unsigned m, input int unsigned n);
     return m * HK_SUB_LEN - (m * (m - 1)) / 2 + (n - m);
   endfunction
@@ -455,7 +453,7 @@ package hk_pkg;
   // ---------------------------------------------------------------------------
   // FORMAT CONVERSION
   // ---------------------------------------------------------------------------
-  // binary32 to binary16, round to nearest even, canonical NaN
+  // binary32 to binary16, RNE
   function automatic f16_t hk_f32_to_f16(input f32_t a);
     logic sign;
     logic [7:0] exp_in;
@@ -486,7 +484,7 @@ package hk_pkg;
       sticky = |a[11:0];
       base = {sign, 5'(unb + 15), kept};
     end else begin
-      // subnormal result, value in units of 2^-24 is full >> (-unb - 1)
+      // subnormal result
       shift = int'(-unb - 1);
       kept = 10'(full >> shift);
       round_bit = full[shift-1];
@@ -501,7 +499,7 @@ package hk_pkg;
     return '{im: hk_f32_to_f16(a.im), re: hk_f32_to_f16(a.re)};
   endfunction
 
-  // binary16 to binary32, exact, canonical NaN
+  // exact binary16 to binary32
   function automatic f32_t hk_f16_to_f32(input f16_t a);
     logic [9:0] man;
     int unsigned lead;

@@ -19,11 +19,9 @@ module hk_ram_regfile #(
   // ---------------------------------------------------------------------------
   // STORAGE
   // ---------------------------------------------------------------------------
-  // The words are packed so that synthesis keeps them as flops instead of
-  // inferring a memory. A read of the word written in the same cycle returns
-  // the old word, and rdata_o holds until the next read. The Cholesky port of
-  // hk_cov promises the old word, so a latch array or register-file macro
-  // that replaces this body must keep both.
+  // Packed words keep synthesis from inferring a memory. The Cholesky port of
+  // hk_cov relies on the old word from a read of the word being written and on
+  // rdata_o holding until the next read, so a macro here must keep both.
   logic [DEPTH-1:0][WIDTH-1:0] mem_q;
   logic [WIDTH-1:0]            rdata_q;
 

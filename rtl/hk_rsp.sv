@@ -104,7 +104,7 @@ module hk_rsp
   logic                            res_valid;
   result_t                         res;
 
-  // lanes
+  // lane ports
   lane_op_t      [   HK_LANES-1:0] cov_op;
   lane_op_t      [   HK_LANES-1:0] chol_op;
   lane_res_t     [   HK_LANES-1:0] lane_res;
@@ -112,7 +112,7 @@ module hk_rsp
   logic                            lanes_release;
   logic          [ HK_COUNT_W-1:0] lane_left;
 
-  // cholesky
+  // Cholesky hand-over
   logic                            chol_start;
   chol_ctx_t                       chol_ctx;
   store_req_t    [   HK_LANES-1:0] chol_store;
@@ -133,7 +133,7 @@ module hk_rsp
   logic                            sfu_spec_valid;
   f32_t                            sfu_res;
 
-  // corrector
+  // corrector ports
   iqc_cfg_t                        iqc_cfg;
   iqc_evt_t                        iqc_evt;
   iqc_reject_e   [HK_CHANNELS-1:0] iqc_reject;
