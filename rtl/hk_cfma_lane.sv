@@ -100,6 +100,7 @@ module hk_cfma_lane
   lane_owner_e owner_q[HK_LANE_STAGES];
   logic [HK_DEST_W-1:0] dest_q[HK_LANE_STAGES];
 
+  // stage enables
   assign enable = {valid_q[HK_LANE_STAGES-2:0], op_i.valid};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -130,6 +131,7 @@ module hk_cfma_lane
   lane_status_t re_status;
   lane_status_t im_status;
 
+  // real part
   hk_cfma_real u_real (
       .clk_i,
       .rst_ni,
@@ -145,6 +147,7 @@ module hk_cfma_lane
       .status_o   (re_status)
   );
 
+  // imaginary part
   hk_cfma_real u_imag (
       .clk_i,
       .rst_ni,

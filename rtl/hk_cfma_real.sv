@@ -71,6 +71,7 @@ module hk_cfma_real
 
   assign half = {d_i, c_i, b_i, a_i};
 
+  // operand classes
   always_comb begin
     for (int i = 0; i < 4; i++) begin
       half_nan[i] = (half[i][HALF_MAN_W+:HALF_EXP_W] == '1) && (half[i][HALF_MAN_W-1:0] != '0);
@@ -92,9 +93,8 @@ module hk_cfma_real
   logic [1:0] prod_nan;
   logic [1:0] prod_inf;
 
-  // Every compressor takes the three oldest rows and appends its sum and
-  // carry, which gives a tree of five levels for eleven rows. Carries out of
-  // the top bit drop, because the pair only has to add up modulo 2^22.
+  // Each compressor takes the three oldest rows. Carries out of the top bit
+  // drop, because the pair only has to add up modulo 2^22.
   always_comb begin
     for (int j = 0; j < 2; j++) begin
       for (int unsigned row = 0; row < HALF_SIG_W; row++) begin
@@ -112,6 +112,7 @@ module hk_cfma_real
     end
   end
 
+  // product exponents and classes
   always_comb begin
     for (int j = 0; j < 2; j++) begin
       prod_exp_d[j] = PROD_EXP_W'(half_exp[2*j]) + PROD_EXP_W'(half_exp[2*j+1]);
@@ -121,6 +122,7 @@ module hk_cfma_real
     end
   end
 
+  // product signs
   assign prod_sign_d[0] = a_i[HALF_SIGN] ^ b_i[HALF_SIGN] ^ negate_ab_i;
   assign prod_sign_d[1] = c_i[HALF_SIGN] ^ d_i[HALF_SIGN] ^ negate_cd_i;
 
@@ -143,6 +145,7 @@ module hk_cfma_real
   assign special_nan_d = (|prod_nan) || addend_nan || (inf_positive && inf_negative);
   assign special_inf_d = inf_positive || inf_negative;
 
+  // stage 1 registers
   logic [1:0][PROD_W-1:0] prod_sum_q;
   logic [1:0][PROD_W-1:0] prod_carry_q;
   logic [1:0][PROD_EXP_W-1:0] prod_exp_q;
@@ -170,7 +173,7 @@ module hk_cfma_real
   // ---------------------------------------------------------------------------
   // STAGE 2: PRODUCT SUM AND ADDEND ALIGNMENT
   // ---------------------------------------------------------------------------
-  // Both products go to one fixed grid of 2^-48, so their sum is exact.
+  // exact sum on 2^-48 grid
   logic [1:0][PROD_W-1:0] prod;
   logic [1:0][ALIGN_W-1:0] aligned;
   logic psum_subtract;
@@ -182,6 +185,7 @@ module hk_cfma_real
   logic psum_nonzero_d;
   logic products_negative_zero;
 
+  // resolve and align products
   always_comb begin
     for (int j = 0; j < 2; j++) begin
       prod[j] = prod_sum_q[j] + prod_carry_q[j];
@@ -189,6 +193,7 @@ module hk_cfma_real
     end
   end
 
+  // signed product sum
   assign psum_subtract = prod_sign_q[0] ^ prod_sign_q[1];
   assign psum_first = (PSUM_W + 1)'(aligned[0]) +
       (psum_subtract ? ~(PSUM_W + 1)'(aligned[1]) : (PSUM_W + 1)'(aligned[1])) +
@@ -212,6 +217,7 @@ module hk_cfma_real
   logic [OFFSET_W-1:0] offset_d;
   logic addend_zero;
 
+  // addend window
   assign addend_exp = (mul_addend_q[SINGLE_MAN_W+:SINGLE_EXP_W] == '0) ? SINGLE_EXP_W'(1) : mul_addend_q[SINGLE_MAN_W+:SINGLE_EXP_W];
   assign addend_sig = {
     mul_addend_q[SINGLE_MAN_W+:SINGLE_EXP_W] != '0, mul_addend_q[SINGLE_MAN_W-1:0]
@@ -225,7 +231,7 @@ module hk_cfma_real
   assign offset_d = addend_big ? OFFSET_W'(addend_exp - SINGLE_EXP_W'(ADDEND_EXP_TOP)) : '0;
   assign addend_zero = mul_addend_q[SINGLE_SIGN-1:0] == '0;
 
-  // A zero product sum leaves the addend exact, so it bypasses the window.
+  // zero product sum bypass
   logic direct_d;
   f32_t direct_value_d;
 
@@ -243,6 +249,7 @@ module hk_cfma_real
 
   assign direct_d = mul_nan_q || mul_inf_q || !psum_nonzero_d;
 
+  // stage 2 registers
   logic [PSUM_W-1:0] psum_q;
   logic psum_sign_q;
   logic psum_nonzero_q;
@@ -443,7 +450,7 @@ module hk_cfma_real
   // COVER POINTS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // operand facts carried beside stages 1 to 5
+  // operand facts for covers
   logic [               3:0] half_subnormal;
   logic                      subnormal_d;
   logic                      term_nonzero_d;
