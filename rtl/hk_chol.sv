@@ -142,7 +142,7 @@ module hk_chol
       .pivot_o        (pivot)
   );
 
-  // U(k,i) for k < i, column by column in the order substitution reads them
+  // off-diagonal factor store
   hk_ram_1r1w #(
       .WIDTH(32),
       .DEPTH(UPPER)
@@ -255,8 +255,7 @@ module hk_chol
   end
 
 `ifndef SYNTHESIS
-  // Every own result must come back exactly HK_LANE_STAGES after its issue
-  // with the destination it went out with.
+  // own result latency and destination
   typedef struct packed {
     logic valid;
     logic [HK_DEST_W-1:0] dest;

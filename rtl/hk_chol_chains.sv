@@ -22,7 +22,7 @@ module hk_chol_chains
     input  cf16_t                      steer_i,
     // LANE
     output lane_op_t                   op_o,
-    // the status bits are gathered for the whole request in hk_chol
+    // status gathered in hk_chol
     /* verilator lint_off UNUSEDSIGNAL */
     input  lane_res_t                  res_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -215,7 +215,7 @@ module hk_chol_chains
   // ---------------------------------------------------------------------------
   // OPERATION
   // ---------------------------------------------------------------------------
-  // Hc(F(w)) is w itself except that a NaN becomes the canonical one
+  // binary16 round trip, NaN canonical
   function automatic f16_t canonical_f16(input f16_t value);
     return (value[14:10] == 5'h1f && value[9:0] != '0) ? HK_F16_QNAN : value;
   endfunction
@@ -267,8 +267,7 @@ module hk_chol_chains
   `HK_ASSERT(DenChainInRange, den_back |-> res_i.dest[DEST_INDEX_W-1:0] < DEST_INDEX_W'(C))
 
 `ifndef SYNTHESIS
-  // Ghost tag of the ring: the chain and kind of the result each entry holds.
-  // A step that continues a chain must find that chain's own previous result.
+  // ring ghost chain tags
   typedef struct packed {
     logic valid;
     logic den;
@@ -291,8 +290,7 @@ module hk_chol_chains
     end
   end
 
-  // Every chain must have all its magnitude steps back before its
-  // denominator leaves.
+  // magnitude steps before denominator
   logic [C-1:0][HK_IDX_W:0] ghost_den_steps_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1,4 +1,4 @@
-// Right-looking Cholesky factorization on the lanes, in place in the covariance store.
+// Right-looking Cholesky factorization in place in the covariance store.
 module hk_chol_factor
   import hk_pkg::*;
 #(
@@ -44,7 +44,7 @@ module hk_chol_factor
   localparam int unsigned COL = HK_CHOL_COL_CYCLES;
   localparam int unsigned OFF_W = $clog2(COL);
 
-  // destination kinds of the factor operations
+  // factor destination kinds
   localparam logic [1:0] DEST_UPDATE = 2'd0;
   localparam logic [1:0] DEST_SCALE = 2'd1;
   localparam int unsigned DEST_INDEX_W = HK_DEST_W - 2;
@@ -83,7 +83,7 @@ module hk_chol_factor
     return table_value;
   endfunction
 
-  // factor store address of U(0,n), column-major over the strict upper triangle
+  // column-major factor store base
   function automatic logic [M-1:0][FACTOR_AW-1:0] column_base_table();
     logic [M-1:0][FACTOR_AW-1:0] table_value;
     for (int unsigned n = 0; n < M; n++) begin
@@ -120,6 +120,7 @@ module hk_chol_factor
   localparam int unsigned DRAIN = BULK_READ + 1;
   localparam int unsigned BULK_LEFT_W = $clog2(BULK_SLOTS + 1);
 
+  // frame checks
   if (L < 2 || (1 << LANE_BITS) != L) begin : g_lanes_check
     $error("hk_chol_factor: the lane count must be a power of two of at least two, %0d given", L);
   end
@@ -129,8 +130,7 @@ module hk_chol_factor
   if (HK_CHOL_CYCLES != (M - 1) * COL + SCALE_ISSUE) begin : g_length_check
     $error("hk_chol_factor: HK_CHOL_CYCLES does not match the schedule");
   end
-  // The trailing sweep of column j must issue before the scale of column
-  // j+1. The order of reads and write-backs is checked by the ghost counts.
+  // trailing sweep before next scale
   if (BULK_LAST_ISSUE >= COL + SCALE_ISSUE) begin : g_sweep_check
     $error("hk_chol_factor: trailing sweep overlaps the next scale");
   end
@@ -143,6 +143,7 @@ module hk_chol_factor
     $error("hk_chol_factor: factor drain overlaps the next row");
   end
 
+  // column counter
   logic              run_q;
   logic  [IDX_W-1:0] col_q;
   logic  [OFF_W-1:0] off_q;
@@ -206,8 +207,7 @@ module hk_chol_factor
   // ---------------------------------------------------------------------------
   // TRAILING SWEEP AND FACTOR DRAIN
   // ---------------------------------------------------------------------------
-  // Both run past the end of their column's frame, so they keep their own
-  // counters and the column they belong to.
+  // own counters past the frame
   logic                    sweep_q;
   logic  [     SLOT_W-1:0] sweep_slot_q;
   elem_t                   sweep_low_q;
@@ -405,11 +405,13 @@ module hk_chol_factor
   cf16_t             pair_q;
   cf16_t     [M-1:0] pivot_q;
 
+  // pivot select
   assign pivot_lane_elem = row_start;
   assign pivot_value = (col_q == '0) ? store_rdata_i[0].re :
       lane_res_i[pivot_lane_elem[LANE_BITS-1:0]].value.re;
   assign pivot_ok = pivot_usable(pivot_value);
 
+  // reciprocal root request
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sfu_q   <= '0;
@@ -428,6 +430,7 @@ module hk_chol_factor
     end
   end
 
+  // root split
   always_ff @(posedge clk_i) begin
     if (rsqrt_back) begin
       root_exp_q  <= sfu_res_i[30:23];
@@ -440,6 +443,7 @@ module hk_chol_factor
     end
   end
 
+  // split pair
   assign low_now  = hk_f32_to_f16(residual_q);
   assign pair_now = split_stage ? '{im: low_now, re: high_q} : pair_q;
 
@@ -466,6 +470,7 @@ module hk_chol_factor
   logic  [L-1:0][      SLOT_W-1:0] write_slot_q;
   cf32_t [L-1:0]                   write_data_q;
 
+  // result decode
   always_comb begin
     for (int unsigned lane = 0; lane < L; lane++) begin
       logic mine;
@@ -477,7 +482,7 @@ module hk_chol_factor
     end
   end
 
-  // scaled row U(j, .) in binary16
+  // binary16 scaled row
   always_ff @(posedge clk_i) begin
     for (int unsigned lane = 0; lane < L; lane++) begin
       if (result_scale[lane]) begin
@@ -502,6 +507,7 @@ module hk_chol_factor
     end
   end
 
+  // store port
   always_comb begin
     for (int unsigned lane = 0; lane < L; lane++) begin
       store_o[lane].rd_en   = read_kind[lane] != READ_NONE;
@@ -522,7 +528,7 @@ module hk_chol_factor
   lane_op_t [        L-1:0] op_d;
   lane_op_t [        L-1:0] op_q;
 
-  // U(j,j+1) straight from its scale result feeds the next pivot's update
+  // U(j,j+1) forwarded to next pivot
   assign first_scale_lane  = LANE_BITS'(row_start + 1'b1);
   assign first_scale_value = result_half[first_scale_lane];
 
@@ -630,9 +636,7 @@ module hk_chol_factor
   end
 
 `ifndef SYNTHESIS
-  // Ghost count of the updates written back to each element and of the
-  // updates in flight. Every read must find the element idle and holding
-  // exactly the updates of the columns before the one that reads it.
+  // ghost update counts
   localparam int unsigned GHOST = 1 << ELEM_W;
   logic [GHOST-1:0]          ghost_pending_q;
   logic [GHOST-1:0][IDX_W:0] ghost_updates_q;

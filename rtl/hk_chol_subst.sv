@@ -85,6 +85,7 @@ module hk_chol_subst
   assign step_end  = run_q && pos_q == POS_W'(P - 1);
   assign last_step = opc_q == LOP_SQMAG && row_q == IDX_W'(M - 1);
 
+  // phase counter
   always_comb begin
     active_d = active_q;
     phase_d  = phase_q;
@@ -99,6 +100,7 @@ module hk_chol_subst
     end
   end
 
+  // step position and opcode
   always_comb begin
     run_d  = run_q;
     pos_d  = pos_q;
@@ -199,7 +201,7 @@ module hk_chol_subst
     end
   end
 
-  // one factor entry for every lane
+  // factor entry per lane
   always_comb begin
     if (build_opc_q == LOP_NMACC) begin
       build_y = factor_rdata_i;
@@ -280,7 +282,7 @@ module hk_chol_subst
   `HK_ASSERT(IssueBeforeRelease, run_q |-> phase_q < PHASE_W'(HK_SUB_ISSUE))
 
 `ifndef SYNTHESIS
-  // Each slice's copy of the step controls must match the sequencer above.
+  // slice step copies
   for (genvar lane = 0; lane < L; lane++) begin : g_copy_assert
     `HK_ASSERT(SliceStepCopy,
                g_lane[lane].u_chains.run_q == run_q && g_lane[lane].u_chains.pos_q == pos_q &&
