@@ -35,22 +35,22 @@ module hk_cov
   localparam int unsigned TABLE_W = $clog2(TABLE_LEN);
   localparam int unsigned PERIOD_W = $clog2(PERIOD);
   localparam int unsigned SNAP_W = $clog2(HK_SNAPSHOTS);
-  // issue of the last slot and its lane latency, written back at the end
+  // drain after last issue
   localparam int unsigned DRAIN_CYCLES = HK_LANE_STAGES + 1;
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES);
 
-  // the bank of an element is taken from the low bits of its index
+  // banks from low index bits
   if (HK_LANES < 2) begin : g_lanes_check
     $error("hk_cov: %0d lanes given, the covariance banks need at least two", HK_LANES);
   end
   if (HK_COV_CYCLES != HK_COV_ISSUE + DRAIN_CYCLES + 1) begin : g_length_check
     $error("hk_cov: phase length differs from HK_COV_CYCLES");
   end
-  // store read, operand register, lane stages and write-back
+  // accumulation loop length
   if (PERIOD < HK_LANE_STAGES + 3) begin : g_loop_check
     $error("hk_cov: issue period shorter than the accumulation loop");
   end
-  // the period count is compared with the slot count in its own width
+  // slot count within period count
   if (SLOTS >= 2 ** PERIOD_W) begin : g_slot_check
     $error("hk_cov: %0d slots do not fit the %0d-bit period count", SLOTS, PERIOD_W);
   end
@@ -91,6 +91,7 @@ module hk_cov
   logic                      fb_mirror;
   logic                      fb_done;
 
+  // start and phase ends
   assign start = row_valid_i && credit_ok_i &&
       (state_q == COV_IDLE || (state_q == COV_HANDOVER && lanes_release_i));
   assign accum_last = (state_q == COV_ACCUM) && (snap_q == SNAP_W'(HK_SNAPSHOTS - 1)) &&
@@ -98,6 +99,7 @@ module hk_cov
   assign drain_last = (state_q == COV_DRAIN) && (drain_q == DRAIN_W'(DRAIN_CYCLES - 1));
   assign fb_start = drain_last;
 
+  // next state
   always_comb begin
     state_d = state_q;
     case (state_q)
@@ -127,6 +129,7 @@ module hk_cov
     endcase
   end
 
+  // snapshot period count
   always_comb begin
     period_d = period_q;
     if (start || (state_q == COV_ACCUM && period_q == PERIOD_W'(PERIOD - 1))) begin
@@ -158,6 +161,7 @@ module hk_cov
     end
   end
 
+  // hand-over strobes
   assign row_take_o = start;
   assign credit_take_o = start;
   assign lane_start_o = start;
@@ -250,8 +254,7 @@ module hk_cov
   // ---------------------------------------------------------------------------
   // ACCUMULATION ISSUE
   // ---------------------------------------------------------------------------
-  // The operand is formed from the word read in the cycle before. Snapshot 0
-  // starts from +0.
+  // operand from last read
   lane_op_t [HK_LANES-1:0] op_d;
   lane_op_t [HK_LANES-1:0] op_q;
   logic     [ TABLE_W-1:0] table_index[HK_LANES];
@@ -351,7 +354,7 @@ module hk_cov
   `HK_ASSERT(StartPulsesTogether, row_take_o == lane_start_o && credit_take_o == lane_start_o)
   `HK_ASSERT(ReleaseOnlyToChol, lanes_release_i |-> state_q == COV_HANDOVER)
 `ifndef SYNTHESIS
-  // cycles since the last covariance start, saturating
+  // cycles since start
   int unsigned since_start_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -364,7 +367,7 @@ module hk_cov
     end
   end
 
-  // issues of the last lane-latency cycles, cleared by reset
+  // recent issues
   logic [HK_LANE_STAGES-1:0][HK_LANES-1:0]                issued_q;
   logic [HK_LANE_STAGES-1:0][HK_LANES-1:0][HK_DEST_W-1:0] issued_dest_q;
 
@@ -406,7 +409,7 @@ module hk_cov
                lane_op_o[lane].valid |-> state_q == COV_ACCUM || state_q == COV_DRAIN)
     `HK_ASSERT(CholStoreOwned, chol_store_i[lane].rd_en || chol_store_i[lane].wr_en |-> chol_phase)
     `HK_ASSERT(AccumReadAlone, acc_read |-> !chol_store_i[lane].rd_en)
-    // the read of an addend never meets the write-back of its previous value
+    // addend read apart from write-back
     `HK_ASSERT(AccumReadAfterWrite,
                acc_read && 32'(period_d) < SLOTS && acc_we[lane] |->
                    HK_SLOT_W'(lane_res_i[lane].dest) != acc_read_slot)

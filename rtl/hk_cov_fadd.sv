@@ -67,7 +67,7 @@ module hk_cov_fadd
     exp_diff = major_exp - minor_exp;
     align_shift = (exp_diff > 8'(ALIGN_MAX)) ? ALIGN_W'(ALIGN_MAX) : exp_diff[ALIGN_W-1:0];
 
-    // Bits shifted out of the minor operand fold into its lowest bit.
+    // minor operand sticky fold
     minor_wide = {minor[30:23] != 8'h00, minor[22:0], 3'b000, {ALIGN_MAX{1'b0}}} >> align_shift;
     minor_sig_d = minor_wide[WIDE_W-1-:SIG_W] | SIG_W'(|minor_wide[ALIGN_MAX-1:0]);
     major_sig_d = {major[30:23] != 8'h00, major[22:0], 3'b000};
@@ -115,7 +115,7 @@ module hk_cov_fadd
     end
   end
 
-  // An exact zero sum is -0 only when both operands are -0.
+  // sign of an exact zero
   always_ff @(posedge clk_i) begin
     sum_q <= sum_d;
     lzc_q <= lzc_d;
@@ -147,7 +147,7 @@ module hk_cov_fadd
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  // The larger magnitude leads, so the difference never borrows.
+  // larger magnitude leads
   `HK_ASSERT(NoBorrow, !(nan_q || inf_q) && sub_q |-> major_sig_q >= minor_sig_q)
 
 endmodule

@@ -316,7 +316,7 @@ module hk_cov_fb
           (look_issue_step == STEP_W'(CONFLICT));
       bank_a_q <= STEP_A[look_issue_step][BANK_W-1:0];
       bank_b_q <= STEP_B[look_issue_step][BANK_W-1:0];
-      // G reads d(i) in its cycle i, a diagonal mirror step d(step)
+      // diagonal index select
       d_index_q <= look_mirror_issue ? HALF_W'(look_issue_step) :
           HALF_W'(look_cnt - CNT_W'(G_START));
       write_diag_q <= look_write && (look_write_step < STEP_W'(HALF));
@@ -394,7 +394,7 @@ module hk_cov_fb
   logic signed [HK_EXP_W-1:0] neg_exp_q;
   logic signed [HK_EXP_W-1:0] neg_exp_half_q;
 
-  // adder 0: d(r), then the loaded diagonals for G, then the real parts
+  // adder 0 operands
   always_comb begin
     add0_a = operand_a.re;
     add0_b = operand_b.re;
@@ -410,7 +410,7 @@ module hk_cov_fb
     end
   end
 
-  // adder 1: the trace chain, the floor, then the imaginary parts
+  // adder 1 operands
   always_comb begin
     add1_a = operand_a.im;
     add1_b = operand_b.im;
@@ -464,8 +464,7 @@ module hk_cov_fb
   // ---------------------------------------------------------------------------
   // LARGEST LOADED DIAGONAL AND EXPONENT
   // ---------------------------------------------------------------------------
-  // Only a positive G gives an exponent, so the search keeps the largest
-  // magnitude with a clear sign bit and notes any NaN.
+  // largest positive loaded diagonal
   localparam logic [30:0] F32_INF_MAG = 31'h7f80_0000;
   localparam logic signed [HK_EXP_W-1:0] EXP_BIAS = 127;
   localparam logic signed [HK_EXP_W-1:0] SUBNORMAL_BIAS = 149;

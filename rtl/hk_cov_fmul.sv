@@ -1,4 +1,4 @@
-// Binary16 times binary32 product over the subarray length, one rounding, three stages.
+// Binary16 by binary32 product over the subarray length in three stages.
 module hk_cov_fmul
   import hk_pkg::*;
 (
