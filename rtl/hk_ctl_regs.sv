@@ -199,7 +199,7 @@ module hk_ctl_regs
   logic                  coef_sel_ok;
   iqc_coef_t             coef_shown;
 
-  // channel c in word c/8 from bit 4*(c%8), absent channels read zero
+  // reject word packing
   always_comb begin
     reject_word = '0;
     for (int unsigned channel = 0; channel < HK_CHANNELS; channel++) begin
@@ -207,10 +207,11 @@ module hk_ctl_regs
     end
   end
 
-  // a select of an absent channel reads zero
+  // absent channel reads zero
   assign coef_sel_ok = 32'(coef_sel_q) < HK_CHANNELS;
   assign coef_shown  = coef_sel_ok ? iqc_coef_i : '0;
 
+  // read data
   always_comb begin
     mapped    = 1'b1;
     read_only = 1'b0;
@@ -295,6 +296,7 @@ module hk_ctl_regs
     endcase
   end
 
+  // write rules
   logic wlog_ok;
   logic ring_locked;
 
@@ -317,8 +319,7 @@ module hk_ctl_regs
   // ---------------------------------------------------------------------------
   // RESPONSE
   // ---------------------------------------------------------------------------
-  // The table window issues its access in the first access cycle and answers
-  // in the third, when the word is back from the table.
+  // table answer in third access cycle
   logic [31:0] tab_word;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -481,7 +482,7 @@ module hk_ctl_regs
   assign irq_event[IRQ_IQC_SWAP] = iqc_evt_i.swapped;
   assign irq_event[IRQ_IQC_DISCARD] = iqc_evt_i.discard;
 
-  // an event in the setup cycle of the clearing write wins
+  // event wins over clear
   assign irq_clear = (reg_write && (word == REG_IRQ_STATUS)) ? pwdata_i[IRQ_BITS-1:0] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

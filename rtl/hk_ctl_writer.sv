@@ -124,6 +124,7 @@ module hk_ctl_writer
   logic                      wlast_fire;
   logic                      b_fire;
 
+  // channel handshakes
   assign start      = (state_q == WR_IDLE) && (fifo_count_q != '0) && ring_space;
   assign aw_fire    = awvalid_q && m_axi_awready_i;
   assign w_fire     = wvalid_q && m_axi_wready_i;
@@ -131,6 +132,7 @@ module hk_ctl_writer
   assign b_fire     = (state_q == WR_RESP) && m_axi_bvalid_i;
   assign fifo_pop   = wlast_fire;
 
+  // writer state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q     <= WR_IDLE;
@@ -153,7 +155,7 @@ module hk_ctl_writer
             issued_q    <= issued_q + 1'b1;
           end
         end
-        // address pending, data may run ahead of it
+        // address pending, W may lead
         WR_ADDR: begin
           if (aw_fire) begin
             awvalid_q <= 1'b0;
@@ -182,6 +184,7 @@ module hk_ctl_writer
     end
   end
 
+  // record slot address
   always_ff @(posedge clk_i) begin
     if (start) begin
       awaddr_q <= {slot_addr, RECORD_SHIFT'(0)};
@@ -254,8 +257,7 @@ module hk_ctl_writer
   `HK_ASSERT(CreditRange, credits_q <= CREDIT_W'(HK_RESULT_SLOTS))
   `HK_ASSERT(CreditCoversRecord, CREDIT_W'(HK_RESULT_SLOTS) - credits_q >= fifo_count_q)
   `HK_ASSERT(RecordAligned, m_axi_awvalid_o |-> m_axi_awaddr_o[RECORD_SHIFT-1:0] == '0)
-  // a record starts the cycle after it arrives at an idle writer with ring
-  // space, and leaves in two beats when the write channel is ready
+  // record start and beats
   `HK_ASSERT(RecordStarts,
              res_valid_i && (state_q == WR_IDLE) && (fifo_count_q == '0) |=> start || !ring_space)
   `HK_ASSERT(RecordLength, start ##1 m_axi_wready_i |=> m_axi_wvalid_o && m_axi_wlast_o)
