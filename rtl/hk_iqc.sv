@@ -45,7 +45,7 @@ module hk_iqc
   localparam int unsigned CHANNEL_CODES = 2 ** HK_CHAN_W;
   localparam int unsigned CHANNEL_INDEX_W = $clog2(HK_CHANNELS);
   localparam logic [HK_CHAN_W-1:0] LAST_CHANNEL = HK_CHAN_W'(HK_CHANNELS - 1);
-  // bit c set for a built channel c
+  // built channel mask
   localparam logic [CHANNEL_CODES-1:0] CHANNEL_MASK = {CHANNEL_CODES{1'b1}} >> (CHANNEL_CODES -
       HK_CHANNELS);
 
@@ -55,7 +55,7 @@ module hk_iqc
     $error("hk_iqc: the channel count must be 2 to %0d", CHANNEL_CODES);
   end
 
-  // clamp to the 16-bit sample range
+  // 16-bit saturation
   function automatic logic [HK_SAMPLE_W-1:0] saturate(input logic signed [SCALED_W-1:0] value);
     logic [SCALED_W-HK_SAMPLE_W:0] upper;
     upper = value[SCALED_W-1:HK_SAMPLE_W-1];
@@ -110,7 +110,7 @@ module hk_iqc
   // A channel past the built ones also wraps, so it is never expected.
   assign seq_wrap  = ingest_channel_q >= LAST_CHANNEL;
 
-  // first sample sets the reference, every sample resynchronizes
+  // expected channel tracking
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seq_synced_q <= 1'b0;
@@ -135,10 +135,10 @@ module hk_iqc
   logic        [CHANNEL_INDEX_W-1:0] solve_channel;
   logic                              collect_rejected_q;
 
-  // the solver reports built channels only
+  // built channels only
   assign solve_channel = solve_i.chan[CHANNEL_INDEX_W-1:0];
 
-  // A channel the solver did not report is treated as not accepted.
+  // unreported channels not accepted
   always_comb begin
     collect_coef_d   = collect_coef_q;
     collect_reason_d = collect_reason_q;
@@ -243,7 +243,7 @@ module hk_iqc
   logic signed [HK_COEF_W-1:0] offset_c_iq_q;
   logic signed [HK_COEF_W-1:0] offset_c_qq_q;
 
-  // a channel past the built ones passes through
+  // unbuilt channels pass through
   always_comb begin
     lookup = active_d[ingest_channel_q];
     if (!cfg_i.correct_en || !CHANNEL_MASK[ingest_channel_q]) begin
@@ -301,7 +301,7 @@ module hk_iqc
   // ---------------------------------------------------------------------------
   // SUM, ROUND AND OUTPUT REGISTER
   // ---------------------------------------------------------------------------
-  // the fraction bits below 2^14 only carry into the kept part
+  // low fraction bits only carry
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [       ACCUM_W-1:0] q_accum;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -314,12 +314,12 @@ module hk_iqc
   logic        [ 2*HK_SAMPLE_W-1:0] out_data_q;
   logic        [HK_AXIS_USER_W-1:0] out_user_q;
 
-  // floor division by 2^14 is the arithmetic shift
+  // floor division by shift
   assign q_accum = ACCUM_W'(product_iq_q) + ACCUM_W'(product_qq_q) + ROUND_HALF;
   assign y_q = saturate($signed(q_accum[ACCUM_W-1:HK_COEF_FRAC]));
   assign y_i = saturate(SCALED_W'(product_i_q));
 
-  // a held beat blocks the new sample unless it leaves in this cycle
+  // output register free
   assign out_free = !out_valid_q || m_axis_tready_i;
   assign out_load = product_valid_q && out_free;
   assign out_discard = product_valid_q && !out_free;
@@ -404,7 +404,7 @@ module hk_iqc
 
   assign swap_allowed = ingest_valid_q && ingest_chirp_q && ingest_channel_q == '0;
 
-  // expected and solved channels are built ones
+  // built channels only
   `HK_PROVE(ExpectedChannelBuilt, CHANNEL_MASK[seq_expect_q])
   `HK_ASSERT(SolveChannelBuilt, solve_valid_i |-> CHANNEL_MASK[solve_i.chan])
 
@@ -416,7 +416,7 @@ module hk_iqc
   `HK_ASSERT(StreamDiscard, adc_valid_i ##(LATENCY-1) !out_free |=> evt_o.discard)
   `HK_ASSERT(StreamNoExtra, !adc_valid_i ##(LATENCY-1) out_free |=> !m_axis_tvalid_o)
 
-  // coefficient swap only at a chirp-marked channel 0 sample
+  // swap at chirp only
   `HK_ASSERT(ChirpChannelZero, chirp_start |-> ingest_channel_q == '0)
   `HK_ASSERT(SwapOnlyAtChirp, !swap_allowed |=> $stable(active_q))
   `HK_PROVE(ActiveSetOnlyAtChirp, active_d == active_q || swap_allowed)
@@ -429,11 +429,11 @@ module hk_iqc
   `HK_ASSERT(SolvedShowsPending, evt_o.solved |=> pending_q)
   `HK_ASSERT(SwapShowsEmpty, evt_o.swapped && !evt_o.solved |=> !pending_q)
 
-  // solve meeting a pending set, with and without a swap
+  // overrun rule
   `HK_ASSERT(OverrunRule, evt_o.overrun == (evt_o.solved && pending_q && !evt_o.swapped))
   `HK_ASSERT(RejectedFlag, solve_done_i |-> evt_o.rejected == collect_rejected)
 
-  // solver returns every channel before it is done
+  // every channel solved
   `HK_ASSERT(SolveAllChannels, solve_done_i |-> collect_seen_d == '1)
   `HK_ASSERT(SolveDoneAlone, solve_done_i |-> !solve_valid_i)
   `HK_ASSERT(SolveValidBusy, solve_valid_i |-> solve_busy_i)

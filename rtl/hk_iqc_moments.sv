@@ -27,7 +27,7 @@ module hk_iqc_moments
   localparam logic [HK_CHAN_W-1:0] LAST_CHANNEL = HK_CHAN_W'(HK_CHANNELS - 1);
   localparam int unsigned STORE_AW = $clog2(HK_CHANNELS);
   localparam int unsigned CHANNEL_CODES = 2 ** HK_CHAN_W;
-  // bit c set for a built channel c
+  // built channel mask
   localparam logic [CHANNEL_CODES-1:0] CHANNEL_MASK = {CHANNEL_CODES{1'b1}} >> (CHANNEL_CODES -
       HK_CHANNELS);
 
@@ -50,9 +50,10 @@ module hk_iqc_moments
   logic                   sample_first;
   logic                   sample_last;
 
-  // A sequence error ends the window, and a channel 0 sample starts the next.
+  // window start and restart
   assign window_start = sample_valid_i && estimate_en_i && sample_channel_i == '0 &&
       (!window_active_q || sample_seq_error_i);
+  // frame and window ends
   assign window_continue = sample_valid_i && estimate_en_i && window_active_q &&
       !sample_seq_error_i;
   assign frame_end = window_continue && sample_channel_i == LAST_CHANNEL;
@@ -62,6 +63,7 @@ module hk_iqc_moments
   assign sample_first = window_start || window_first_q;
   assign sample_last = !window_start && frames_left_q == '0;
 
+  // window state
   always_comb begin
     window_active_d = window_active_q;
     window_first_d  = window_first_q;
@@ -176,10 +178,9 @@ module hk_iqc_moments
     end
   end
 
-  // Samples of a window arrive in channel order, so a channel comes back at
-  // the earliest HK_CHANNELS samples later, at least two, and the store needs
-  // no forwarding. A repeated channel is a sequence error, and the window
-  // restarts with a first frame that does not read the store.
+  // A channel comes back HK_CHANNELS samples later at the earliest, so the
+  // store needs no forwarding. A repeated channel is a sequence error, and the
+  // restarted window begins with a frame that does not read the store.
   always_comb begin
     sums_old = accum_first_q ? '0 : iqc_sums_t'(store_rdata);
     sums_new.s_i = sums_old.s_i + HK_SUM_W'(accum_i_q);
@@ -189,6 +190,7 @@ module hk_iqc_moments
     sums_new.s_iq = sums_old.s_iq + HK_SQ_W'(accum_iq_q);
   end
 
+  // store ports
   assign store_read  = square_valid_q && !square_first_q;
   assign store_write = accum_valid_q && !accum_last_q;
 
@@ -217,12 +219,14 @@ module hk_iqc_moments
   logic                        solve_start_q;
   logic      [  HK_WLOG_W-1:0] solve_wlog_q;
 
+  // last frame sums
   always_ff @(posedge clk_i) begin
     if (accum_valid_q && accum_last_q) begin
       buffer_q[accum_channel_q] <= sums_new;
     end
   end
 
+  // solver start
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       solve_start_q <= 1'b0;
