@@ -31,7 +31,7 @@ module hk_sfu
   // ---------------------------------------------------------------------------
   // ISSUE
   // ---------------------------------------------------------------------------
-  // hk_chol, then hk_spec, then the solver in a cycle neither of them uses
+  // requester priority
   logic                solver_req;
   f32_t                solver_x;
   logic                solver_grant;

@@ -1,4 +1,4 @@
-// Pipelined binary32 reciprocal and reciprocal square root with an exact rounding check.
+// Pipelined binary32 reciprocal and reciprocal square root, correctly rounded.
 module hk_sfu_recip
   import hk_pkg::*;
 #(
@@ -204,7 +204,7 @@ module hk_sfu_recip
   assign frac_zero = in_x_q[22:0] == 23'h0;
   assign unpack_lead = leading_zeros(in_x_q[22:0]);
 
-  // subnormal 0.f * 2^-126 becomes 1.f' * 2^(-127 - lead)
+  // subnormal normalization
   assign unpack_sig = exp_zero ? {in_x_q[22:0], 1'b0} << unpack_lead : {1'b1, in_x_q[22:0]};
   assign subnormal_exp = -BIAS - $signed(EXP_W'(unpack_lead));
   assign normal_exp = $signed(EXP_W'(in_x_q[30:23])) - BIAS;
@@ -371,8 +371,7 @@ module hk_sfu_recip
   // ---------------------------------------------------------------------------
   // SERIES
   // ---------------------------------------------------------------------------
-  // 1/m = y0 / (1 - delta) and 1/sqrt(m) = y0 / sqrt(1 - delta), expanded to
-  // the cubic term. Each power is formed from a shortened delta.
+  // cubic series in delta
   logic signed [  DELTA_SHORT_W-1:0] delta_short;
   logic signed [2*DELTA_SHORT_W-1:0] delta_sq_full;
   logic signed [     DELTA_SQ_W-1:0] delta_sq_q;
@@ -490,7 +489,7 @@ module hk_sfu_recip
   logic [PART2_W-1:0] part2_q;
   logic [PART3_W-1:0] part3_q;
 
-  // the upper two partial products count modulo 2^54 only
+  // products modulo 2^54
   always_ff @(posedge clk_i) begin
     part0_q <= PART_W'(mant_q[ST_MID_POW]) * PART_W'(mid_pow_q[0+:CHUNK_W]);
     part1_q <= PART_W'(mant_q[ST_MID_POW]) * PART_W'(mid_pow_q[CHUNK_W+:CHUNK_W]);
@@ -572,7 +571,7 @@ module hk_sfu_recip
   assign seed_prod_top = seed_prod_total[SEED_TOTAL_W-1:40];
 
   `HK_ASSERT(FixedLatency, valid_i |-> ##LATENCY valid_o)
-  // the seed keeps |delta| below 2^-7, so the modular delta is exact
+  // delta within seed bound
   `HK_ASSERT(
       DeltaBounded,
       valid_q[ST_SEED_PROD] && !special_q[ST_SEED_PROD] |-> seed_prod_top inside {9'd127, 9'd128})

@@ -54,7 +54,7 @@ module hk_sfu_solver
   // ---------------------------------------------------------------------------
   // HELPERS
   // ---------------------------------------------------------------------------
-  // a normal binary32 value is sig * 2^exp
+  // significand with hidden bit
   function automatic logic [SIG_W-1:0] f32_sig(input logic [30:0] value);
     return {value[30:23] != 8'h00, value[22:0]};
   endfunction
@@ -85,7 +85,7 @@ module hk_sfu_solver
     return (value >> amount[5:0]) | ALIGN_W'((value & mask) != '0);
   endfunction
 
-  // first half of the fixed-point conversion: x * 2^14 split at the binary point
+  // fixed-point split, first half
   function automatic void fixed_split(input logic [30:0] value, output logic saturate,
                                       output logic [TRUNC_W-1:0] kept, output logic round_bit,
                                       output logic sticky);
@@ -165,6 +165,7 @@ module hk_sfu_solver
   logic                           root_ok;
   logic                           det_ok;
 
+  // engine launch
   assign mul_state = state_q inside {SOLVE_VAR_I, SOLVE_VAR_Q, SOLVE_COV, SOLVE_PROD_VV,
                                      SOLVE_PROD_CC, SOLVE_PROD_CIQ, SOLVE_PROD_CQQ};
   assign round_state = state_q inside {SOLVE_CONV_I, SOLVE_CONV_Q, SOLVE_CONV_C, SOLVE_ROUND_D,
@@ -174,6 +175,7 @@ module hk_sfu_solver
   assign mul_start = mul_state && !launched_q && (state_q != SOLVE_PROD_CIQ || root_ok);
   assign round_start = round_state && !launched_q;
 
+  // multiplier operands
   always_comb begin
     if (state_q inside {SOLVE_VAR_I, SOLVE_COV}) begin
       mul_a = magnitude(sum_i_q);
@@ -198,7 +200,7 @@ module hk_sfu_solver
     end
   end
 
-  // the conversions scale by 2^-2W, the products add their exponents
+  // rounder operands
   always_comb begin
     round_sign = 1'b0;
     round_mag  = WIDE_W'(mul_product);
@@ -340,6 +342,7 @@ module hk_sfu_solver
 
   assign engine_done = (mul_state && mul_done) || (round_state && round_done);
 
+  // next state
   always_comb begin
     state_d    = state_q;
     chan_d     = chan_q;
@@ -436,6 +439,7 @@ module hk_sfu_solver
     endcase
   end
 
+  // state registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q    <= SOLVE_IDLE;
@@ -469,7 +473,7 @@ module hk_sfu_solver
       SOLVE_VAR_I: if (mul_done) var_i_q <= var_next;
       SOLVE_VAR_Q: if (mul_done) var_q_q <= var_next;
       SOLVE_COV: if (mul_done) cov_q <= cov_next;
-      // C turns into sign and magnitude for its conversion
+      // sign and magnitude of C
       SOLVE_CHECK: begin
         cov_neg_q <= cov_q[WIDE_W-1];
         cov_q     <= cov_q[WIDE_W-1] ? -cov_q : cov_q;
@@ -536,7 +540,7 @@ module hk_sfu_solver
   `HK_ASSERT(DoneAfterLast, done_o |-> $past(valid_o) && $past(chan_q) == LAST_CHANNEL)
   `HK_ASSERT(RsqrtReturns, rsqrt_req_o && rsqrt_grant_i |-> ##HK_SFU_LAT rsqrt_valid_i)
   `HK_ASSERT(RsqrtExpected, rsqrt_valid_i |-> state_q == SOLVE_WAIT_R)
-  // the gain check leaves only positive variances for the conversions
+  // positive variances after gain check
   `HK_ASSERT(VariancesPositive, state_q == SOLVE_CONV_I |-> var_i_q > 0 && var_q_q > 0)
   logic vv_normal;
   logic cc_normal;
