@@ -70,7 +70,7 @@ module hk_snap
   logic                           start_buffer;
   logic                           ready_buffer;
 
-  // no pop while the reset is asserted, whatever the queue shows
+  // no pop in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q <= 1'b0;
@@ -144,10 +144,12 @@ module hk_snap
   cf16_t                    cal_x;
   logic                     cal_nonfinite;
 
+  // walk issue
   assign walk_issue = (state_q != SNAP_IDLE) && (walk_q < WALK_W'(HK_ROW_LEN)) &&
       (walk_q < (WALK_W'(beats_q) << BEAT_SHIFT));
   assign walk_index = walk_issue ? walk_q[HK_ROW_IDX_W-1:0] : '0;
 
+  // element and coefficient
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s0_valid_q <= 1'b0;
@@ -162,6 +164,7 @@ module hk_snap
     s0_g_q     <= coef;
   end
 
+  // coefficient table
   hk_snap_table u_table (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -194,6 +197,7 @@ module hk_snap
     end
   end
 
+  // calibration multiply
   hk_snap_cal u_cal (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -337,7 +341,7 @@ module hk_snap
   `HK_ASSERT(BeatsWhileFetching, beat_valid |-> state_q == SNAP_FETCH)
   `HK_ASSERT(ReaderFollowsState, reader_active == (state_q == SNAP_FETCH))
   `HK_ASSERT(WriteInOrder, cal_write_q |-> WALK_W'(cal_write_index_q) == written_q)
-  // the whole row is calibrated by the time it is offered
+  // row complete when offered
   `HK_ASSERT(RowComplete, ready_set |-> written_q + WALK_W'(cal_write_q) == WALK_W'(HK_ROW_LEN))
   `HK_ASSERT(CalLength, beat_last |-> ##(HK_CAL_CYCLES-1) $rose(row_valid_o))
   `HK_ASSERT(CalQuietAfterRow, state_q == SNAP_IDLE |-> !s0_valid_q && !walk_issue && !cal_write_q)

@@ -69,12 +69,12 @@ module hk_snap_cal
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // left shift that puts a product of significands on the 2^-48 grid
+  // shift to the 2^-48 grid
   function automatic logic [SHIFT_W-1:0] product_shift(input f16_t first, input f16_t second);
     return SHIFT_W'(exponent(first)) + SHIFT_W'(exponent(second)) - SHIFT_BIAS;
   endfunction
 
-  // highest and lowest set bit, by trees of valid and index pairs
+  // leading and trailing one trees
   function automatic logic [INDEX_W-1:0] highest_one(input logic [SUM_W-1:0] value);
     logic [TREE_W-1:0] node_valid;
     logic [TREE_W-1:0][INDEX_W-1:0] node_index;
@@ -110,8 +110,7 @@ module hk_snap_cal
   // ---------------------------------------------------------------------------
   // STAGE A: ALIGNED PRODUCTS
   // ---------------------------------------------------------------------------
-  // terms 0 and 1 form the real part (ur*gr - ui*gi), 2 and 3 the imaginary
-  // part (ur*gi + ui*gr)
+  // real terms 0-1, imaginary 2-3
   f16_t     [TERMS-1:0] factor_a;
   f16_t     [TERMS-1:0] factor_b;
   logic     [TERMS-1:0] term_negate;
@@ -130,7 +129,7 @@ module hk_snap_cal
       term_sign[term] = factor_a[term][15] ^ factor_b[term][15] ^ term_negate[term];
       term_zero[term] = is_zero(factor_a[term]) || is_zero(factor_b[term]);
       term_inf[term] = is_inf(factor_a[term]) || is_inf(factor_b[term]);
-      // a NaN factor or zero times infinity
+      // invalid or NaN term
       term_nan[term] = is_nan(factor_a[term]) || is_nan(factor_b[term]) ||
           (term_zero[term] && term_inf[term]);
     end
@@ -150,7 +149,7 @@ module hk_snap_cal
   logic     [       TERMS-1:0]            a_sign_q;
   special_t [       PARTS-1:0]            a_special_q;
 
-  // each product lands on the 2^-48 grid of the exact sum
+  // products on the sum grid
   always_ff @(posedge clk_i) begin
     for (int unsigned term = 0; term < TERMS; term++) begin
       a_term_q[term] <= FIX_W'(significand(factor_a[term]) * significand(factor_b[term])) <<
@@ -215,9 +214,7 @@ module hk_snap_cal
   // ---------------------------------------------------------------------------
   // STAGE C: EXACT SUM, HIGH HALF
   // ---------------------------------------------------------------------------
-  // Terms of one sign add. Otherwise the larger term minus the smaller gives
-  // the magnitude, and the carry out of first minus second tells which one
-  // is larger.
+  // sign-magnitude sum
   logic [PARTS-1:0][SUM_W-1:0] sum_d;
   logic [PARTS-1:0]            sum_sign_d;
 
@@ -348,7 +345,7 @@ module hk_snap_cal
       logic [16:0] magnitude;
       logic        round_up;
       round_up = e_round_q[part] && (e_sticky_q[part] || e_kept_q[part][0]);
-      // a carry out of the kept bits moves into the exponent field
+      // carry into exponent field
       magnitude = {1'b0, e_exp_base_q[part], 10'h000} + 17'(e_kept_q[part]) + 17'(round_up);
       part_nonfinite[part] = 1'b1;
       if (e_special_q[part].nan) begin
@@ -401,7 +398,7 @@ module hk_snap_cal
   // COVER POINTS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // an exact sum below the smallest normal that rounds up to it
+  // subnormal rounding to normal
   logic [PARTS-1:0] subnormal_to_normal;
 
   always_comb begin
