@@ -16,7 +16,7 @@ module hk_spec
     input  f32_t      [   HK_LANES-1:0] den_i,
     input  logic      [ HK_CHAIN_W-1:0] den_chain_i,
     input  logic                        den_last_i,
-    // The record takes the tag, cell, low flag byte and exponent of the context.
+    // record uses part of context
     /* verilator lint_off UNUSEDSIGNAL */
     input  chol_ctx_t                   den_ctx_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -42,7 +42,7 @@ module hk_spec
   localparam int unsigned RECORD = POWER_FIRST + HK_PEAKS;
   localparam int unsigned CNT_W = $clog2(RECORD + 1);
 
-  // the bank of a table word is taken from the index bits above its address
+  // banks from upper index bits
   if (HK_LANES < 2) begin : g_lanes_check
     $error("hk_spec: %0d lanes given, the steering banks need at least two", HK_LANES);
   end
@@ -207,10 +207,9 @@ module hk_spec
   assign sfu_req_o = sfu_req_q;
 
   // ---------------------------------------------------------------------------
-  // RESCALE BY 2^e
+  // EXPONENT RESCALE
   // ---------------------------------------------------------------------------
-  // RNE32(RECIP(d) * 2^e) moves the exponent and only rounds when the result
-  // leaves the normal range.
+  // rounds only below normal range
   typedef logic signed [HK_EXP_W-1:0] exp_t;
 
   localparam int unsigned SIG_W = 24;
@@ -308,7 +307,7 @@ module hk_spec
   `HK_ASSERT(SearchEndsInTime, den_last_i |-> ##(LIST_READY) list_done)
 
 `ifndef SYNTHESIS
-  // a reciprocal returns exactly for each issued slot
+  // one reciprocal per issued slot
   logic recip_due;
 
   assign recip_due = (state_q == SPEC_POWER) && (cnt_q >= CNT_W'(RESULT_FIRST)) &&
@@ -316,7 +315,7 @@ module hk_spec
 
   `HK_ASSERT(RecipResult, sfu_res_valid_i == recip_due)
 
-  // every chain presented exactly once before the last denominator
+  // every chain exactly once
   logic [HK_CHAINS-1:0] chains_seen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -25,23 +25,23 @@ module hk_spec_peaks
   localparam int unsigned PAIR_W = $clog2(PAIRS);
   localparam int unsigned BANK_PAIRS = C / 2;  // angle pairs per lane bank
   localparam int unsigned ENTRY_W = $clog2(BANK_PAIRS);
-  // fetch pairs 0 to PAIRS-1, one flush, then evaluate and insert
+  // scan length
   localparam int unsigned DONE_COUNT = PAIRS + 3;
   localparam int unsigned CNT_W = $clog2(DONE_COUNT + 1);
 
-  // the lane bank of a pair is taken from the pair bits above its entry
+  // banks from upper pair bits
   if (HK_LANES < 2) begin : g_lanes_check
     $error("hk_spec_peaks: %0d lanes given, the denominator banks need at least two", HK_LANES);
   end
   if (A % 2 != 0) begin : g_size_check
     $error("hk_spec_peaks: the angle count must be even");
   end
-  // banks are selected by the upper pair bits
+  // power-of-two bank size
   if (C < 4 || (C & (C - 1)) != 0 || PAIRS != HK_LANES * BANK_PAIRS) begin : g_bank_check
     $error("hk_spec_peaks: chains per lane must be a power of two of at least 4");
   end
 
-  // Numeric order of two values that are not NaN, with -0 equal to +0.
+  // numeric order, -0 equals +0
   function automatic logic less(input f32_t x, input f32_t y);
     logic result;
     if (x[30:0] == 31'h0 && y[30:0] == 31'h0) begin
@@ -207,8 +207,7 @@ module hk_spec_peaks
   // ---------------------------------------------------------------------------
   // PEAK TEST
   // ---------------------------------------------------------------------------
-  // Two neighbouring angles are never both peaks, so one candidate at most
-  // leaves each evaluation.
+  // at most one candidate
   logic [           3:0] usable;
   logic                  less_10;
   logic                  less_21;
@@ -263,8 +262,7 @@ module hk_spec_peaks
   logic [HK_PEAKS-1:0][HK_ANGLE_W-1:0] prev_angle;
   f32_t [HK_PEAKS-1:0]                 prev_den;
 
-  // entry i moves to i+1 behind an insert, the candidate lands at the first
-  // entry it goes ahead
+  // shift behind insert
   always_comb begin
     for (int unsigned i = 0; i < HK_PEAKS; i++) begin
       ahead[i] = !list_valid_q[i] || less(cand_den_q, list_den_q[i]);
