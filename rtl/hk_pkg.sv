@@ -485,7 +485,7 @@ package hk_pkg;
       base = {sign, 5'(unb + 15), kept};
     end else begin
       // subnormal result
-      shift = int'(-unb - 1);
+      shift = unsigned'(-unb - 1);
       kept = 10'(full >> shift);
       round_bit = full[shift-1];
       sticky = |(full & ((24'h1 << (shift - 1)) - 24'h1));
@@ -515,10 +515,12 @@ package hk_pkg;
     end
     lead = 0;
     for (int unsigned bit_index = 0; bit_index < 10; bit_index++) begin
-      if (man[bit_index]) lead = bit_index;
+      if (man[bit_index]) begin
+        lead = bit_index;
+      end
     end
     // value = man * 2^-24 = 1.f * 2^(lead - 24)
-    return {a[15], 8'(lead + 103), 23'(({13'h0, man} << (23 - lead)) & 23'h7f_ffff)};
+    return {a[15], 8'(lead + 103), ({13'h0, man} << (23 - lead)) & 23'h7f_ffff};
   endfunction
 
   function automatic cf32_t hk_cf16_to_cf32(input cf16_t a);
