@@ -5,6 +5,7 @@ module hk_ram_1p #(
     localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk_i,
+    input  logic             rst_ni,
     input  logic             en_i,
     input  logic             we_i,
     input  logic [   AW-1:0] addr_i,
@@ -12,8 +13,17 @@ module hk_ram_1p #(
     output logic [WIDTH-1:0] rdata_o
 );
 
+  `include "hk_assert.svh"
+
+  // macros only in the layout flow
 `ifdef HK_SYNTH_MACROS
-  if (WIDTH * DEPTH > 4096) begin : g_macro
+  localparam bit USE_MACRO = WIDTH * DEPTH > 4096;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
+  if (USE_MACRO) begin : g_macro
+`ifdef HK_SYNTH_MACROS
     if (WIDTH == 32 && DEPTH == 256) begin : g_256x32
       fakeram7_256x32 u_macro (
           .clk    (clk_i),
@@ -26,10 +36,8 @@ module hk_ram_1p #(
     end else begin : g_unsupported
       $error("hk_ram_1p: no macro for %0dx%0d", DEPTH, WIDTH);
     end
-  end else begin : g_flops
-`else
-  begin : g_flops
 `endif
+  end else begin : g_flops
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
 
@@ -65,5 +73,10 @@ module hk_ram_1p #(
     assign rdata_o = rdata_q ^ {WIDTH{written_q}};
 `endif
   end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `HK_ASSERT(AddressInRange, en_i |-> 32'(addr_i) < DEPTH)
 
 endmodule

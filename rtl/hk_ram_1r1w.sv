@@ -18,8 +18,15 @@ module hk_ram_1r1w #(
 
   `include "hk_assert.svh"
 
+  // macros only in the layout flow
 `ifdef HK_SYNTH_MACROS
-  if (WIDTH * DEPTH > 4096) begin : g_macro
+  localparam bit USE_MACRO = WIDTH * DEPTH > 4096;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
+  if (USE_MACRO) begin : g_macro
+`ifdef HK_SYNTH_MACROS
     if (WIDTH == 64 && DEPTH == 128) begin : g_128x64
       fakeregfile_128x64 u_macro (
           .rclk     (clk_i),
@@ -35,10 +42,8 @@ module hk_ram_1r1w #(
     end else begin : g_unsupported
       $error("hk_ram_1r1w: no macro for %0dx%0d", DEPTH, WIDTH);
     end
-  end else begin : g_flops
-`else
-  begin : g_flops
 `endif
+  end else begin : g_flops
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
 

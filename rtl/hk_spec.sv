@@ -77,6 +77,7 @@ module hk_spec
         .DEPTH(HK_STEER_DEPTH)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .en_i   (steer_rd_en_i || (tab_hit && tab_bank == BANK_W'(BANK))),
         .we_i   (tab_hit && tab_i.write && !steer_rd_en_i),
         .addr_i (steer_rd_en_i ? steer_rd_addr_i : tab_i.addr[HK_STEER_AW-1:0]),
