@@ -5,6 +5,8 @@ module hk_rst_sync (
     output logic rst_no
 );
 
+  `include "hk_assert.svh"
+
   logic [1:0] sync_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -16,5 +18,12 @@ module hk_rst_sync (
   end
 
   assign rst_no = sync_q[1];
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  // The first check is never disabled, because it watches the reset itself.
+  `HK_ASSERT_CLK(HeldAfterReset, clk_i, 1'b1, !rst_ni |=> !rst_no ##1 !rst_no)
+  `HK_ASSERT(ReleaseAfterTwoEdges, $rose(rst_no) |-> $past(rst_ni) && $past(rst_ni, 2))
 
 endmodule
