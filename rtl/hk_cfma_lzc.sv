@@ -3,10 +3,14 @@ module hk_cfma_lzc #(
     parameter  int unsigned WIDTH  = 134,
     localparam int unsigned LEVELS = $clog2(WIDTH)
 ) (
+    input  logic              clk_i,
+    input  logic              rst_ni,
     input  logic [ WIDTH-1:0] value_i,
     output logic [LEVELS-1:0] count_o,
     output logic              zero_o
 );
+
+  `include "hk_assert.svh"
 
   localparam int unsigned PADDED_W = 1 << LEVELS;
 
@@ -41,5 +45,26 @@ module hk_cfma_lzc #(
 
   assign count_o = g_level[LEVELS].count[0][LEVELS-1:0];
   assign zero_o  = g_level[LEVELS].count[0][LEVELS];
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // reference count by a bit scan
+  function automatic int unsigned leading_zeros(input logic [WIDTH-1:0] word);
+    int unsigned zeros;
+    zeros = WIDTH;
+    for (int unsigned index = 0; index < WIDTH; index++) begin
+      if (word[index]) begin
+        zeros = WIDTH - 1 - index;
+      end
+    end
+    return zeros;
+  endfunction
+
+  `HK_ASSERT(ZeroFlag, zero_o == (value_i == '0))
+  `HK_ASSERT(CountInWidth, !zero_o |-> 32'(count_o) < WIDTH)
+  `HK_ASSERT(CountMatchesScan, !zero_o |-> 32'(count_o) == leading_zeros(value_i))
+`endif
 
 endmodule

@@ -328,6 +328,8 @@ module hk_cfma_real
   hk_cfma_lzc #(
       .WIDTH(WIN_W)
   ) u_lzc (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .value_i(sum_q),
       .count_o(lzc_count_d),
       .zero_o (lzc_zero_d)
