@@ -91,11 +91,15 @@ module hk_chol
         end
         CHOL_FACTOR: begin
           cycle_q <= cycle_q + 1'b1;
-          if (cycle_q == CYCLE_W'(SUBST_AT - 1)) state_q <= CHOL_SUBST;
+          if (cycle_q == CYCLE_W'(SUBST_AT - 1)) begin
+            state_q <= CHOL_SUBST;
+          end
         end
         CHOL_SUBST: begin
           cycle_q <= cycle_q + 1'b1;
-          if (cycle_q == CYCLE_W'(RELEASE_AT - 1)) state_q <= CHOL_DRAIN;
+          if (cycle_q == CYCLE_W'(RELEASE_AT - 1)) begin
+            state_q <= CHOL_DRAIN;
+          end
         end
         CHOL_DRAIN: begin
           cycle_q <= cycle_q + 1'b1;

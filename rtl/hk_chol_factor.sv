@@ -382,7 +382,9 @@ module hk_chol_factor
     end
     lead = 0;
     for (int unsigned bit_index = 0; bit_index < 24; bit_index++) begin
-      if (residual.magnitude[bit_index]) lead = bit_index;
+      if (residual.magnitude[bit_index]) begin
+        lead = bit_index;
+      end
     end
     result[31]    = residual.below;
     result[30:23] = root_exp + 8'(lead) - 8'd23;
@@ -574,7 +576,9 @@ module hk_chol_factor
   always_comb begin
     sweep_building = 1'b0;
     for (int unsigned lane = 0; lane < L; lane++) begin
-      if (build_kind_q[lane] == READ_UPDATE) sweep_building = 1'b1;
+      if (build_kind_q[lane] == READ_UPDATE) begin
+        sweep_building = 1'b1;
+      end
     end
   end
 
@@ -667,7 +671,9 @@ module hk_chol_factor
   always_comb begin
     ghost_counts_ok = ghost_pending_q == '0;
     for (int unsigned elem = 0; elem < E; elem++) begin
-      if (ghost_updates_q[elem] != {1'b0, ELEM_ROW[elem]}) ghost_counts_ok = 1'b0;
+      if (ghost_updates_q[elem] != {1'b0, ELEM_ROW[elem]}) begin
+        ghost_counts_ok = 1'b0;
+      end
     end
   end
 

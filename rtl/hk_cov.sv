@@ -104,19 +104,29 @@ module hk_cov
     state_d = state_q;
     case (state_q)
       COV_IDLE: begin
-        if (start) state_d = COV_ACCUM;
+        if (start) begin
+          state_d = COV_ACCUM;
+        end
       end
       COV_ACCUM: begin
-        if (accum_last) state_d = COV_DRAIN;
+        if (accum_last) begin
+          state_d = COV_DRAIN;
+        end
       end
       COV_DRAIN: begin
-        if (drain_last) state_d = COV_DIAG;
+        if (drain_last) begin
+          state_d = COV_DIAG;
+        end
       end
       COV_DIAG: begin
-        if (fb_mirror) state_d = COV_MIRROR;
+        if (fb_mirror) begin
+          state_d = COV_MIRROR;
+        end
       end
       COV_MIRROR: begin
-        if (fb_done) state_d = COV_HANDOVER;
+        if (fb_done) begin
+          state_d = COV_HANDOVER;
+        end
       end
       COV_HANDOVER: begin
         if (start) begin

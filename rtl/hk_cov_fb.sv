@@ -136,7 +136,9 @@ module hk_cov_fb
     int unsigned count;
     count = 0;
     for (int unsigned i = 0; i < STEPS; i++) begin
-      if (STEP_A[i] != STEP_B[i] && STEP_A[i][BANK_W-1:0] == STEP_B[i][BANK_W-1:0]) count++;
+      if (STEP_A[i] != STEP_B[i] && STEP_A[i][BANK_W-1:0] == STEP_B[i][BANK_W-1:0]) begin
+        count++;
+      end
     end
     return count;
   endfunction
@@ -240,9 +242,15 @@ module hk_cov_fb
     look_issue_step = look_diag_issue ? STEP_W'(look_cnt - CNT_W'(D_ISSUE)) :
         STEP_W'(look_cnt - CNT_W'(MIRROR_ISSUE));
     look_write_step = STEP_W'(look_cnt - CNT_W'(MIRROR_WRITE));
-    if (!look_read) look_read_step = '0;
-    if (!(look_diag_issue || look_mirror_issue)) look_issue_step = '0;
-    if (!look_write) look_write_step = '0;
+    if (!look_read) begin
+      look_read_step = '0;
+    end
+    if (!(look_diag_issue || look_mirror_issue)) begin
+      look_issue_step = '0;
+    end
+    if (!look_write) begin
+      look_write_step = '0;
+    end
 
     read_a  = STEP_A[look_read_step];
     read_b  = STEP_B[look_read_step];
@@ -251,12 +259,16 @@ module hk_cov_fb
     for (int unsigned lane = 0; lane < HK_LANES; lane++) begin
       rd_slot_d[lane] = '0;
       if (look_read) begin
-        if (read_a[BANK_W-1:0] == BANK_W'(lane)) rd_slot_d[lane] = read_a[ELEM_W-1:BANK_W];
+        if (read_a[BANK_W-1:0] == BANK_W'(lane)) begin
+          rd_slot_d[lane] = read_a[ELEM_W-1:BANK_W];
+        end
         if (read_b[BANK_W-1:0] == BANK_W'(lane) && read_a[BANK_W-1:0] != read_b[BANK_W-1:0]) begin
           rd_slot_d[lane] = read_b[ELEM_W-1:BANK_W];
         end
       end else if (HAS_CONFLICT && look_busy && look_cnt == CNT_W'(PRE_READ)) begin
-        if (LATE_BANK == BANK_W'(lane)) rd_slot_d[lane] = LATE_SLOT;
+        if (LATE_BANK == BANK_W'(lane)) begin
+          rd_slot_d[lane] = LATE_SLOT;
+        end
       end
 
       wr_en_d[lane]   = 1'b0;

@@ -365,9 +365,21 @@ module hk_sfu_solver
         state_d  = SOLVE_VAR_I;
         reason_d = REJ_NONE;
       end
-      SOLVE_VAR_I: if (mul_done) state_d = SOLVE_VAR_Q;
-      SOLVE_VAR_Q: if (mul_done) state_d = SOLVE_COV;
-      SOLVE_COV: if (mul_done) state_d = SOLVE_CHECK;
+      SOLVE_VAR_I: begin
+        if (mul_done) begin
+          state_d = SOLVE_VAR_Q;
+        end
+      end
+      SOLVE_VAR_Q: begin
+        if (mul_done) begin
+          state_d = SOLVE_COV;
+        end
+      end
+      SOLVE_COV: begin
+        if (mul_done) begin
+          state_d = SOLVE_CHECK;
+        end
+      end
       SOLVE_CHECK: begin
         if (zero_var) begin
           state_d  = SOLVE_EMIT;
@@ -379,11 +391,31 @@ module hk_sfu_solver
           state_d = SOLVE_CONV_I;
         end
       end
-      SOLVE_CONV_I: if (round_done) state_d = SOLVE_CONV_Q;
-      SOLVE_CONV_Q: if (round_done) state_d = SOLVE_CONV_C;
-      SOLVE_CONV_C: if (round_done) state_d = SOLVE_PROD_VV;
-      SOLVE_PROD_VV: if (mul_done) state_d = SOLVE_PROD_CC;
-      SOLVE_PROD_CC: if (mul_done) state_d = SOLVE_ALIGN;
+      SOLVE_CONV_I: begin
+        if (round_done) begin
+          state_d = SOLVE_CONV_Q;
+        end
+      end
+      SOLVE_CONV_Q: begin
+        if (round_done) begin
+          state_d = SOLVE_CONV_C;
+        end
+      end
+      SOLVE_CONV_C: begin
+        if (round_done) begin
+          state_d = SOLVE_PROD_VV;
+        end
+      end
+      SOLVE_PROD_VV: begin
+        if (mul_done) begin
+          state_d = SOLVE_PROD_CC;
+        end
+      end
+      SOLVE_PROD_CC: begin
+        if (mul_done) begin
+          state_d = SOLVE_ALIGN;
+        end
+      end
       SOLVE_ALIGN: state_d = SOLVE_DET;
       // a zero D rounds to +0 and is rejected ahead of the square root
       SOLVE_DET: begin
@@ -394,7 +426,11 @@ module hk_sfu_solver
           state_d = SOLVE_ROUND_D;
         end
       end
-      SOLVE_ROUND_D: if (round_done) state_d = SOLVE_RSQRT;
+      SOLVE_ROUND_D: begin
+        if (round_done) begin
+          state_d = SOLVE_RSQRT;
+        end
+      end
       SOLVE_RSQRT: begin
         if (!det_ok) begin
           state_d  = SOLVE_EMIT;
@@ -403,7 +439,11 @@ module hk_sfu_solver
           state_d = SOLVE_WAIT_R;
         end
       end
-      SOLVE_WAIT_R: if (rsqrt_valid_i) state_d = SOLVE_PROD_CIQ;
+      SOLVE_WAIT_R: begin
+        if (rsqrt_valid_i) begin
+          state_d = SOLVE_PROD_CIQ;
+        end
+      end
       SOLVE_PROD_CIQ: begin
         if (!launched_q && !root_ok) begin
           state_d  = SOLVE_EMIT;
@@ -422,8 +462,16 @@ module hk_sfu_solver
           end
         end
       end
-      SOLVE_PROD_CQQ: if (mul_done) state_d = SOLVE_ROUND_CQQ;
-      SOLVE_ROUND_CQQ: if (round_done) state_d = SOLVE_FIXED;
+      SOLVE_PROD_CQQ: begin
+        if (mul_done) begin
+          state_d = SOLVE_ROUND_CQQ;
+        end
+      end
+      SOLVE_ROUND_CQQ: begin
+        if (round_done) begin
+          state_d = SOLVE_FIXED;
+        end
+      end
       SOLVE_FIXED: state_d = SOLVE_SATURATE;
       SOLVE_SATURATE: state_d = SOLVE_EMIT;
       SOLVE_EMIT: begin
@@ -452,7 +500,9 @@ module hk_sfu_solver
       launched_q <= launched_d;
       chan_q     <= chan_d;
       reason_q   <= reason_d;
-      if (state_q == SOLVE_IDLE && start_i) wlog_q <= wlog_i;
+      if (state_q == SOLVE_IDLE && start_i) begin
+        wlog_q <= wlog_i;
+      end
     end
   end
 
@@ -470,9 +520,21 @@ module hk_sfu_solver
         coef_iq_q   <= '0;
         coef_qq_q   <= '0;
       end
-      SOLVE_VAR_I: if (mul_done) var_i_q <= var_next;
-      SOLVE_VAR_Q: if (mul_done) var_q_q <= var_next;
-      SOLVE_COV: if (mul_done) cov_q <= cov_next;
+      SOLVE_VAR_I: begin
+        if (mul_done) begin
+          var_i_q <= var_next;
+        end
+      end
+      SOLVE_VAR_Q: begin
+        if (mul_done) begin
+          var_q_q <= var_next;
+        end
+      end
+      SOLVE_COV: begin
+        if (mul_done) begin
+          cov_q <= cov_next;
+        end
+      end
       // sign and magnitude of C
       SOLVE_CHECK: begin
         cov_neg_q <= cov_q[WIDE_W-1];
@@ -480,11 +542,31 @@ module hk_sfu_solver
         dc_i_q    <= HK_SAMPLE_W'(dc_i_sum >>> wlog_q);
         dc_q_q    <= HK_SAMPLE_W'(dc_q_sum >>> wlog_q);
       end
-      SOLVE_CONV_I: if (round_done) var_i_f_q <= round_res[30:0];
-      SOLVE_CONV_Q: if (round_done) var_q_f_q <= round_res[30:0];
-      SOLVE_CONV_C: if (round_done) cov_f_q <= round_res;
-      SOLVE_PROD_VV: if (mul_done) prod_vv_q <= mul_product[SIG_PROD_W-1:0];
-      SOLVE_PROD_CC: if (mul_done) prod_cc_q <= mul_product[SIG_PROD_W-1:0];
+      SOLVE_CONV_I: begin
+        if (round_done) begin
+          var_i_f_q <= round_res[30:0];
+        end
+      end
+      SOLVE_CONV_Q: begin
+        if (round_done) begin
+          var_q_f_q <= round_res[30:0];
+        end
+      end
+      SOLVE_CONV_C: begin
+        if (round_done) begin
+          cov_f_q <= round_res;
+        end
+      end
+      SOLVE_PROD_VV: begin
+        if (mul_done) begin
+          prod_vv_q <= mul_product[SIG_PROD_W-1:0];
+        end
+      end
+      SOLVE_PROD_CC: begin
+        if (mul_done) begin
+          prod_cc_q <= mul_product[SIG_PROD_W-1:0];
+        end
+      end
       SOLVE_ALIGN: begin
         if (exp_gap >= 0) begin
           align_vv_q <= {prod_vv_q, 2'b00};
@@ -497,10 +579,26 @@ module hk_sfu_solver
         end
       end
       SOLVE_DET: det_mag_q <= det_int[ALIGN_W-1:0];
-      SOLVE_ROUND_D: if (round_done) det_q <= round_res;
-      SOLVE_WAIT_R: if (rsqrt_valid_i) root_q <= rsqrt_res_i;
-      SOLVE_ROUND_CIQ: if (round_done) coef_iq_f_q <= round_res;
-      SOLVE_ROUND_CQQ: if (round_done) coef_qq_f_q <= round_res;
+      SOLVE_ROUND_D: begin
+        if (round_done) begin
+          det_q <= round_res;
+        end
+      end
+      SOLVE_WAIT_R: begin
+        if (rsqrt_valid_i) begin
+          root_q <= rsqrt_res_i;
+        end
+      end
+      SOLVE_ROUND_CIQ: begin
+        if (round_done) begin
+          coef_iq_f_q <= round_res;
+        end
+      end
+      SOLVE_ROUND_CQQ: begin
+        if (round_done) begin
+          coef_qq_f_q <= round_res;
+        end
+      end
       SOLVE_FIXED: begin
         fixed_sat_q    <= split_sat;
         fixed_round_q  <= split_round;
