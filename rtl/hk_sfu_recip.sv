@@ -106,9 +106,13 @@ module hk_sfu_recip
     root = 0;
     for (int bit_index = 31; bit_index >= 0; bit_index--) begin
       trial = root | (64'd1 << bit_index);
-      if (trial * trial <= value) root = trial;
+      if (trial * trial <= value) begin
+        root = trial;
+      end
     end
-    if (4 * value >= (2 * root + 1) * (2 * root + 1)) root = root + 1;
+    if (4 * value >= (2 * root + 1) * (2 * root + 1)) begin
+      root = root + 1;
+    end
     return root;
   endfunction
 
@@ -127,9 +131,13 @@ module hk_sfu_recip
       denominator = 64'(257 + 2 * interval);
       root = nearest_root(numerator / denominator);
       square = root * root;
-      if (part == 0) entry = SEED_W'(root);
-      else if (part == 1) entry = SEED_W'(square);
-      else entry = SEED_W'(square >> SEED_W);
+      if (part == 0) begin
+        entry = SEED_W'(root);
+      end else if (part == 1) begin
+        entry = SEED_W'(square);
+      end else begin
+        entry = SEED_W'(square >> SEED_W);
+      end
       table_bits[idx*SEED_W+:SEED_W] = entry;
     end
     return table_bits;
@@ -146,7 +154,9 @@ module hk_sfu_recip
     logic [4:0] count;
     count = 5'd23;
     for (int unsigned bit_index = 0; bit_index < 23; bit_index++) begin
-      if (value[bit_index]) count = 5'(22 - bit_index);
+      if (value[bit_index]) begin
+        count = 5'(22 - bit_index);
+      end
     end
     return count;
   endfunction
@@ -181,7 +191,9 @@ module hk_sfu_recip
 
   always_ff @(posedge clk_i) begin
     op_q[ST_IN] <= op_i;
-    for (int unsigned st = ST_IN + 1; st <= ST_CHECK; st++) op_q[st] <= op_q[st-1];
+    for (int unsigned st = ST_IN + 1; st <= ST_CHECK; st++) begin
+      op_q[st] <= op_q[st-1];
+    end
     in_x_q <= x_i;
   end
 
@@ -226,18 +238,18 @@ module hk_sfu_recip
     end
   end
 
-  logic                    unp_sign_q;
-  logic                    unp_special_q;
-  f32_t                    unp_special_res_q;
-  logic        [SIG_W-1:0] unp_sig_q;
-  logic signed [EXP_W-1:0] unp_exp_q;
+  logic                    unpacked_sign_q;
+  logic                    unpacked_special_q;
+  f32_t                    unpacked_special_res_q;
+  logic        [SIG_W-1:0] unpacked_sig_q;
+  logic signed [EXP_W-1:0] unpacked_exp_q;
 
   always_ff @(posedge clk_i) begin
-    unp_sign_q        <= in_x_q[31];
-    unp_special_q     <= unpack_special;
-    unp_special_res_q <= unpack_special_res;
-    unp_sig_q         <= unpack_sig;
-    unp_exp_q         <= unpack_exp;
+    unpacked_sign_q        <= in_x_q[31];
+    unpacked_special_q     <= unpack_special;
+    unpacked_special_res_q <= unpack_special_res;
+    unpacked_sig_q         <= unpack_sig;
+    unpacked_exp_q         <= unpack_exp;
   end
 
   // ---------------------------------------------------------------------------
@@ -261,10 +273,10 @@ module hk_sfu_recip
   logic                     seed_special;
   f32_t                     seed_special_res;
 
-  assign seed_odd    = unp_exp_q[0];
-  assign even_exp    = unp_exp_q - $signed(EXP_W'(seed_odd));
-  assign recip_index = unp_sig_q[22:15];
-  assign rsqrt_index = {seed_odd, unp_sig_q[22:16]};
+  assign seed_odd    = unpacked_exp_q[0];
+  assign even_exp    = unpacked_exp_q - $signed(EXP_W'(seed_odd));
+  assign recip_index = unpacked_sig_q[22:15];
+  assign rsqrt_index = {seed_odd, unpacked_sig_q[22:16]};
   assign recip_seed  = RECIP_SEEDS[recip_index*SEED_W+:SEED_W];
 
   always_comb begin
@@ -274,15 +286,15 @@ module hk_sfu_recip
         RSQRT_SQUARES_HIGH[rsqrt_index*SEED_W+:SEED_W],
         RSQRT_SQUARES_LOW[rsqrt_index*SEED_W+:SEED_W]
       };
-      seed_mant = seed_odd ? {unp_sig_q, 1'b0} : {1'b0, unp_sig_q};
+      seed_mant = seed_odd ? {unpacked_sig_q, 1'b0} : {1'b0, unpacked_sig_q};
       seed_scale = -(even_exp >>> 1);
-      seed_exact = (unp_sig_q[22:0] == 23'h0) && !seed_odd;
+      seed_exact = (unpacked_sig_q[22:0] == 23'h0) && !seed_odd;
     end else begin
       seed_value = recip_seed;
       seed_pow   = {recip_seed, HALF_W'(0)};
-      seed_mant  = {1'b0, unp_sig_q};
-      seed_scale = -unp_exp_q;
-      seed_exact = unp_sig_q[22:0] == 23'h0;
+      seed_mant  = {1'b0, unpacked_sig_q};
+      seed_scale = -unpacked_exp_q;
+      seed_exact = unpacked_sig_q[22:0] == 23'h0;
     end
   end
 
@@ -294,15 +306,15 @@ module hk_sfu_recip
   assign seed_overflow  = result_exp > MAX_EXP;
   assign seed_field     = seed_subnormal ? 8'h00 : 8'($unsigned(result_exp + BIAS));
   assign seed_denorm    = seed_subnormal ? 2'($unsigned(MIN_NORMAL_EXP - result_exp)) : 2'd0;
-  assign seed_special   = unp_special_q || seed_exact || seed_overflow;
+  assign seed_special   = unpacked_special_q || seed_exact || seed_overflow;
 
   always_comb begin
-    if (unp_special_q) begin
-      seed_special_res = unp_special_res_q;
+    if (unpacked_special_q) begin
+      seed_special_res = unpacked_special_res_q;
     end else if (seed_overflow) begin
-      seed_special_res = {unp_sign_q, INF_MAG};
+      seed_special_res = {unpacked_sign_q, INF_MAG};
     end else begin
-      seed_special_res = {unp_sign_q, seed_field, seed_subnormal ? HALF_MANT : 23'h0};
+      seed_special_res = {unpacked_sign_q, seed_field, seed_subnormal ? HALF_MANT : 23'h0};
     end
   end
 
@@ -320,7 +332,7 @@ module hk_sfu_recip
     special_res_q[ST_SEED] <= seed_special_res;
     mant_q[ST_SEED]        <= seed_mant;
     seed_q[ST_SEED]        <= seed_value;
-    sign_q[ST_SEED]        <= unp_sign_q;
+    sign_q[ST_SEED]        <= unpacked_sign_q;
     field_q[ST_SEED]       <= seed_field;
     denorm_q[ST_SEED]      <= seed_denorm;
     seed_pow_q             <= seed_pow;
@@ -328,7 +340,9 @@ module hk_sfu_recip
       special_q[st]     <= special_q[st-1];
       special_res_q[st] <= special_res_q[st-1];
     end
-    for (int unsigned st = ST_SEED + 1; st <= ST_MID_POW; st++) mant_q[st] <= mant_q[st-1];
+    for (int unsigned st = ST_SEED + 1; st <= ST_MID_POW; st++) begin
+      mant_q[st] <= mant_q[st-1];
+    end
     for (int unsigned st = ST_SEED + 1; st <= ST_SCALE; st++) begin
       seed_q[st]   <= seed_q[st-1];
       sign_q[st]   <= sign_q[st-1];
@@ -455,9 +469,13 @@ module hk_sfu_recip
     mid_q[ST_CAND]      <= cand_mid;
     mid_q[ST_MID_SQ]    <= mid_q[ST_CAND];
     cand_res_q[ST_CAND] <= cand_res;
-    for (int unsigned st = ST_CAND + 1; st <= ST_CHECK; st++) cand_res_q[st] <= cand_res_q[st-1];
+    for (int unsigned st = ST_CAND + 1; st <= ST_CHECK; st++) begin
+      cand_res_q[st] <= cand_res_q[st-1];
+    end
     cand_up_q[ST_MID_SQ] <= {cand_res_q[ST_CAND][31], cand_res_q[ST_CAND][30:0] + 31'd1};
-    for (int unsigned st = ST_MID_SQ + 1; st <= ST_CHECK; st++) cand_up_q[st] <= cand_up_q[st-1];
+    for (int unsigned st = ST_MID_SQ + 1; st <= ST_CHECK; st++) begin
+      cand_up_q[st] <= cand_up_q[st-1];
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -549,7 +567,9 @@ module hk_sfu_recip
 
     always_ff @(posedge clk_i) begin
       extra_res_q[0] <= res_q;
-      for (int unsigned idx = 1; idx < EXTRA; idx++) extra_res_q[idx] <= extra_res_q[idx-1];
+      for (int unsigned idx = 1; idx < EXTRA; idx++) begin
+        extra_res_q[idx] <= extra_res_q[idx-1];
+      end
     end
 
     assign valid_o = extra_valid_q[EXTRA-1];
