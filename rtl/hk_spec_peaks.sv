@@ -214,9 +214,9 @@ module hk_spec_peaks
   logic                  less_32;
   logic                  peak_left;
   logic                  peak_right;
-  logic                  cand_valid_q;
-  logic [HK_ANGLE_W-1:0] cand_angle_q;
-  f32_t                  cand_den_q;
+  logic                  candidate_valid_q;
+  logic [HK_ANGLE_W-1:0] candidate_angle_q;
+  f32_t                  candidate_den_q;
 
   always_comb begin
     for (int unsigned i = 0; i < 4; i++) begin
@@ -232,19 +232,19 @@ module hk_spec_peaks
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cand_valid_q <= 1'b0;
+      candidate_valid_q <= 1'b0;
     end else begin
-      cand_valid_q <= evaluate && (peak_left || peak_right);
+      candidate_valid_q <= evaluate && (peak_left || peak_right);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (peak_right) begin
-      cand_angle_q <= angle_q[2];
-      cand_den_q   <= window_q[2];
+      candidate_angle_q <= angle_q[2];
+      candidate_den_q   <= window_q[2];
     end else begin
-      cand_angle_q <= angle_q[1];
-      cand_den_q   <= window_q[1];
+      candidate_angle_q <= angle_q[1];
+      candidate_den_q   <= window_q[1];
     end
   end
 
@@ -265,7 +265,7 @@ module hk_spec_peaks
   // shift behind insert
   always_comb begin
     for (int unsigned i = 0; i < HK_PEAKS; i++) begin
-      ahead[i] = !list_valid_q[i] || less(cand_den_q, list_den_q[i]);
+      ahead[i] = !list_valid_q[i] || less(candidate_den_q, list_den_q[i]);
     end
     ahead_prev = {ahead[HK_PEAKS-2:0], 1'b0};
     prev_valid = {list_valid_q[HK_PEAKS-2:0], 1'b0};
@@ -280,7 +280,7 @@ module hk_spec_peaks
       list_valid_q <= '0;
     end else if (den_last_i) begin
       list_valid_q <= '0;
-    end else if (cand_valid_q) begin
+    end else if (candidate_valid_q) begin
       for (int unsigned i = 0; i < HK_PEAKS; i++) begin
         if (ahead[i]) begin
           list_valid_q[i] <= ahead_prev[i] ? prev_valid[i] : 1'b1;
@@ -290,15 +290,15 @@ module hk_spec_peaks
   end
 
   always_ff @(posedge clk_i) begin
-    if (cand_valid_q) begin
+    if (candidate_valid_q) begin
       for (int unsigned i = 0; i < HK_PEAKS; i++) begin
         if (ahead[i]) begin
           if (ahead_prev[i]) begin
             list_angle_q[i] <= prev_angle[i];
             list_den_q[i]   <= prev_den[i];
           end else begin
-            list_angle_q[i] <= cand_angle_q;
-            list_den_q[i]   <= cand_den_q;
+            list_angle_q[i] <= candidate_angle_q;
+            list_den_q[i]   <= candidate_den_q;
           end
         end
       end
@@ -330,7 +330,7 @@ module hk_spec_peaks
   end
   for (genvar i = 0; i < HK_PEAKS; i++) begin : g_order_assert
     `HK_ASSERT(AscendingCandidates,
-               cand_valid_q && list_valid_q[i] |-> cand_angle_q > list_angle_q[i])
+               candidate_valid_q && list_valid_q[i] |-> candidate_angle_q > list_angle_q[i])
   end
 
   `HK_COVER(SpecDenNan, done_o && den_nan_o)
