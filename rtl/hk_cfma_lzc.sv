@@ -50,7 +50,7 @@ module hk_cfma_lzc #(
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // reference count by a bit scan
+  // bit-scan reference count
   function automatic int unsigned leading_zeros(input logic [WIDTH-1:0] word);
     int unsigned zeros;
     zeros = WIDTH;

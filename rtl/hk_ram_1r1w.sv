@@ -18,7 +18,7 @@ module hk_ram_1r1w #(
 
   `include "hk_assert.svh"
 
-  // macros only in the layout flow
+  // layout flow macros only
 `ifdef HK_SYNTH_MACROS
   localparam bit USE_MACRO = WIDTH * DEPTH > 4096;
 `else
