@@ -240,6 +240,7 @@ module hk_rsp
       .row_done_i     (row_done)
   );
 
+  // covariance
   hk_cov u_cov (
       .clk_i             (clk_i),
       .rst_ni            (rst_sync_n),
@@ -261,6 +262,7 @@ module hk_rsp
       .chol_store_rdata_o(chol_store_rdata)
   );
 
+  // lane array
   hk_cfma u_cfma (
       .clk_i    (clk_i),
       .rst_ni   (rst_sync_n),
@@ -269,6 +271,7 @@ module hk_rsp
       .res_o    (lane_res)
   );
 
+  // Cholesky and substitution
   hk_chol u_chol (
       .clk_i          (clk_i),
       .rst_ni         (rst_sync_n),
@@ -294,6 +297,7 @@ module hk_rsp
       .den_ctx_o      (den_ctx)
   );
 
+  // Capon spectrum and peaks
   hk_spec u_spec (
       .clk_i          (clk_i),
       .rst_ni         (rst_sync_n),

@@ -46,11 +46,13 @@ module hk_sfu_round
   logic                         pack_sticky;
   logic             [     30:0] pack_bits;
 
+  // round to nearest even
   assign pack_mant   = mag_q[MAG_W-2-:23];
   assign pack_round  = mag_q[MAG_W-25];
   assign pack_sticky = |mag_q[STICKY_W-1:0];
   assign pack_bits   = {exp_q[7:0], pack_mant} + 31'(pack_round && (pack_sticky || pack_mant[0]));
 
+  // next state
   always_comb begin
     state_d = state_q;
     sign_d  = sign_q;
