@@ -91,11 +91,15 @@ module hk_chol
         end
         CHOL_FACTOR: begin
           cycle_q <= cycle_q + 1'b1;
-          if (cycle_q == CYCLE_W'(SUBST_AT - 1)) state_q <= CHOL_SUBST;
+          if (cycle_q == CYCLE_W'(SUBST_AT - 1)) begin
+            state_q <= CHOL_SUBST;
+          end
         end
         CHOL_SUBST: begin
           cycle_q <= cycle_q + 1'b1;
-          if (cycle_q == CYCLE_W'(RELEASE_AT - 1)) state_q <= CHOL_DRAIN;
+          if (cycle_q == CYCLE_W'(RELEASE_AT - 1)) begin
+            state_q <= CHOL_DRAIN;
+          end
         end
         CHOL_DRAIN: begin
           cycle_q <= cycle_q + 1'b1;
@@ -142,7 +146,7 @@ module hk_chol
       .pivot_o        (pivot)
   );
 
-  // U(k,i) for k < i, column by column in the order substitution reads them
+  // off-diagonal factor store
   hk_ram_1r1w #(
       .WIDTH(32),
       .DEPTH(UPPER)
@@ -255,8 +259,7 @@ module hk_chol
   end
 
 `ifndef SYNTHESIS
-  // Every own result must come back exactly HK_LANE_STAGES after its issue
-  // with the destination it went out with.
+  // own result latency and destination
   typedef struct packed {
     logic valid;
     logic [HK_DEST_W-1:0] dest;

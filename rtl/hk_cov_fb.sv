@@ -136,7 +136,9 @@ module hk_cov_fb
     int unsigned count;
     count = 0;
     for (int unsigned i = 0; i < STEPS; i++) begin
-      if (STEP_A[i] != STEP_B[i] && STEP_A[i][BANK_W-1:0] == STEP_B[i][BANK_W-1:0]) count++;
+      if (STEP_A[i] != STEP_B[i] && STEP_A[i][BANK_W-1:0] == STEP_B[i][BANK_W-1:0]) begin
+        count++;
+      end
     end
     return count;
   endfunction
@@ -240,9 +242,15 @@ module hk_cov_fb
     look_issue_step = look_diag_issue ? STEP_W'(look_cnt - CNT_W'(D_ISSUE)) :
         STEP_W'(look_cnt - CNT_W'(MIRROR_ISSUE));
     look_write_step = STEP_W'(look_cnt - CNT_W'(MIRROR_WRITE));
-    if (!look_read) look_read_step = '0;
-    if (!(look_diag_issue || look_mirror_issue)) look_issue_step = '0;
-    if (!look_write) look_write_step = '0;
+    if (!look_read) begin
+      look_read_step = '0;
+    end
+    if (!(look_diag_issue || look_mirror_issue)) begin
+      look_issue_step = '0;
+    end
+    if (!look_write) begin
+      look_write_step = '0;
+    end
 
     read_a  = STEP_A[look_read_step];
     read_b  = STEP_B[look_read_step];
@@ -251,12 +259,16 @@ module hk_cov_fb
     for (int unsigned lane = 0; lane < HK_LANES; lane++) begin
       rd_slot_d[lane] = '0;
       if (look_read) begin
-        if (read_a[BANK_W-1:0] == BANK_W'(lane)) rd_slot_d[lane] = read_a[ELEM_W-1:BANK_W];
+        if (read_a[BANK_W-1:0] == BANK_W'(lane)) begin
+          rd_slot_d[lane] = read_a[ELEM_W-1:BANK_W];
+        end
         if (read_b[BANK_W-1:0] == BANK_W'(lane) && read_a[BANK_W-1:0] != read_b[BANK_W-1:0]) begin
           rd_slot_d[lane] = read_b[ELEM_W-1:BANK_W];
         end
       end else if (HAS_CONFLICT && look_busy && look_cnt == CNT_W'(PRE_READ)) begin
-        if (LATE_BANK == BANK_W'(lane)) rd_slot_d[lane] = LATE_SLOT;
+        if (LATE_BANK == BANK_W'(lane)) begin
+          rd_slot_d[lane] = LATE_SLOT;
+        end
       end
 
       wr_en_d[lane]   = 1'b0;
@@ -316,7 +328,7 @@ module hk_cov_fb
           (look_issue_step == STEP_W'(CONFLICT));
       bank_a_q <= STEP_A[look_issue_step][BANK_W-1:0];
       bank_b_q <= STEP_B[look_issue_step][BANK_W-1:0];
-      // G reads d(i) in its cycle i, a diagonal mirror step d(step)
+      // diagonal index select
       d_index_q <= look_mirror_issue ? HALF_W'(look_issue_step) :
           HALF_W'(look_cnt - CNT_W'(G_START));
       write_diag_q <= look_write && (look_write_step < STEP_W'(HALF));
@@ -394,7 +406,7 @@ module hk_cov_fb
   logic signed [HK_EXP_W-1:0] neg_exp_q;
   logic signed [HK_EXP_W-1:0] neg_exp_half_q;
 
-  // adder 0: d(r), then the loaded diagonals for G, then the real parts
+  // adder 0 operands
   always_comb begin
     add0_a = operand_a.re;
     add0_b = operand_b.re;
@@ -410,7 +422,7 @@ module hk_cov_fb
     end
   end
 
-  // adder 1: the trace chain, the floor, then the imaginary parts
+  // adder 1 operands
   always_comb begin
     add1_a = operand_a.im;
     add1_b = operand_b.im;
@@ -464,8 +476,7 @@ module hk_cov_fb
   // ---------------------------------------------------------------------------
   // LARGEST LOADED DIAGONAL AND EXPONENT
   // ---------------------------------------------------------------------------
-  // Only a positive G gives an exponent, so the search keeps the largest
-  // magnitude with a clear sign bit and notes any NaN.
+  // largest positive loaded diagonal
   localparam logic [30:0] F32_INF_MAG = 31'h7f80_0000;
   localparam logic signed [HK_EXP_W-1:0] EXP_BIAS = 127;
   localparam logic signed [HK_EXP_W-1:0] SUBNORMAL_BIAS = 149;

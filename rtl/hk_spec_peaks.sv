@@ -25,23 +25,23 @@ module hk_spec_peaks
   localparam int unsigned PAIR_W = $clog2(PAIRS);
   localparam int unsigned BANK_PAIRS = C / 2;  // angle pairs per lane bank
   localparam int unsigned ENTRY_W = $clog2(BANK_PAIRS);
-  // fetch pairs 0 to PAIRS-1, one flush, then evaluate and insert
+  // scan length
   localparam int unsigned DONE_COUNT = PAIRS + 3;
   localparam int unsigned CNT_W = $clog2(DONE_COUNT + 1);
 
-  // the lane bank of a pair is taken from the pair bits above its entry
+  // banks from upper pair bits
   if (HK_LANES < 2) begin : g_lanes_check
     $error("hk_spec_peaks: %0d lanes given, the denominator banks need at least two", HK_LANES);
   end
   if (A % 2 != 0) begin : g_size_check
     $error("hk_spec_peaks: the angle count must be even");
   end
-  // banks are selected by the upper pair bits
+  // power-of-two bank size
   if (C < 4 || (C & (C - 1)) != 0 || PAIRS != HK_LANES * BANK_PAIRS) begin : g_bank_check
     $error("hk_spec_peaks: chains per lane must be a power of two of at least 4");
   end
 
-  // Numeric order of two values that are not NaN, with -0 equal to +0.
+  // numeric order, -0 equals +0
   function automatic logic less(input f32_t x, input f32_t y);
     logic result;
     if (x[30:0] == 31'h0 && y[30:0] == 31'h0) begin
@@ -207,17 +207,16 @@ module hk_spec_peaks
   // ---------------------------------------------------------------------------
   // PEAK TEST
   // ---------------------------------------------------------------------------
-  // Two neighbouring angles are never both peaks, so one candidate at most
-  // leaves each evaluation.
+  // at most one candidate
   logic [           3:0] usable;
   logic                  less_10;
   logic                  less_21;
   logic                  less_32;
   logic                  peak_left;
   logic                  peak_right;
-  logic                  cand_valid_q;
-  logic [HK_ANGLE_W-1:0] cand_angle_q;
-  f32_t                  cand_den_q;
+  logic                  candidate_valid_q;
+  logic [HK_ANGLE_W-1:0] candidate_angle_q;
+  f32_t                  candidate_den_q;
 
   always_comb begin
     for (int unsigned i = 0; i < 4; i++) begin
@@ -233,19 +232,19 @@ module hk_spec_peaks
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cand_valid_q <= 1'b0;
+      candidate_valid_q <= 1'b0;
     end else begin
-      cand_valid_q <= evaluate && (peak_left || peak_right);
+      candidate_valid_q <= evaluate && (peak_left || peak_right);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (peak_right) begin
-      cand_angle_q <= angle_q[2];
-      cand_den_q   <= window_q[2];
+      candidate_angle_q <= angle_q[2];
+      candidate_den_q   <= window_q[2];
     end else begin
-      cand_angle_q <= angle_q[1];
-      cand_den_q   <= window_q[1];
+      candidate_angle_q <= angle_q[1];
+      candidate_den_q   <= window_q[1];
     end
   end
 
@@ -263,11 +262,10 @@ module hk_spec_peaks
   logic [HK_PEAKS-1:0][HK_ANGLE_W-1:0] prev_angle;
   f32_t [HK_PEAKS-1:0]                 prev_den;
 
-  // entry i moves to i+1 behind an insert, the candidate lands at the first
-  // entry it goes ahead
+  // shift behind insert
   always_comb begin
     for (int unsigned i = 0; i < HK_PEAKS; i++) begin
-      ahead[i] = !list_valid_q[i] || less(cand_den_q, list_den_q[i]);
+      ahead[i] = !list_valid_q[i] || less(candidate_den_q, list_den_q[i]);
     end
     ahead_prev = {ahead[HK_PEAKS-2:0], 1'b0};
     prev_valid = {list_valid_q[HK_PEAKS-2:0], 1'b0};
@@ -282,7 +280,7 @@ module hk_spec_peaks
       list_valid_q <= '0;
     end else if (den_last_i) begin
       list_valid_q <= '0;
-    end else if (cand_valid_q) begin
+    end else if (candidate_valid_q) begin
       for (int unsigned i = 0; i < HK_PEAKS; i++) begin
         if (ahead[i]) begin
           list_valid_q[i] <= ahead_prev[i] ? prev_valid[i] : 1'b1;
@@ -292,15 +290,15 @@ module hk_spec_peaks
   end
 
   always_ff @(posedge clk_i) begin
-    if (cand_valid_q) begin
+    if (candidate_valid_q) begin
       for (int unsigned i = 0; i < HK_PEAKS; i++) begin
         if (ahead[i]) begin
           if (ahead_prev[i]) begin
             list_angle_q[i] <= prev_angle[i];
             list_den_q[i]   <= prev_den[i];
           end else begin
-            list_angle_q[i] <= cand_angle_q;
-            list_den_q[i]   <= cand_den_q;
+            list_angle_q[i] <= candidate_angle_q;
+            list_den_q[i]   <= candidate_den_q;
           end
         end
       end
@@ -332,7 +330,7 @@ module hk_spec_peaks
   end
   for (genvar i = 0; i < HK_PEAKS; i++) begin : g_order_assert
     `HK_ASSERT(AscendingCandidates,
-               cand_valid_q && list_valid_q[i] |-> cand_angle_q > list_angle_q[i])
+               candidate_valid_q && list_valid_q[i] |-> candidate_angle_q > list_angle_q[i])
   end
 
   `HK_COVER(SpecDenNan, done_o && den_nan_o)
