@@ -231,6 +231,8 @@ cores):
 | `hk_cov` at 5dbe996 | 8-element subarray | 36,135 (43,751) | 12,028 um^2 | 23.9 ps | 30.4 ps | 243.4 ps | 2.9 ps | 43,377 | 0 | 120 min | `make pnr PNR_DESIGNS=hk_cov` |
 | `hk_chol` at 5dbe996 | proof size | 26,177 (30,529) | 8,255 um^2 | 269.7 ps | 45.7 ps | 912.4 ps | 2.6 ps | 29,668 | 0 | 89 min | `make pnr PNR_DESIGNS=hk_chol` |
 | `hk_iqc` at 7484e8d | 2 of 16 channels | 21,210 (24,562) | 6,742 um^2 | 22.4 ps | 59.2 ps | 255.8 ps | 5.6 ps | 23,523 | 0 | 44 min | `make pnr PNR_DESIGNS=hk_iqc` |
+| `hk_sfu` at 5dbe996 | production | 40,520 (43,809) | 12,744 um^2 | 677.0 ps | 62.8 ps | 1,067.4 ps | 4.5 ps | 42,268 | 0 | 106 min | `make pnr PNR_DESIGNS=hk_sfu` |
+| `hk_chol_factor` at 5dbe996 | 8-element subarray | 34,378 (42,597) | 9,846 um^2 | 48.3 ps | 50.7 ps | 808.2 ps | 3.9 ps | 42,379 | 0 | 149 min | `make pnr PNR_DESIGNS=hk_chol_factor` |
 | `hk_spec` at dc9b652 | production | 30,009 (31,759) | 17,325 um^2 | 404.6 ps | -11.6 ps, 1 endpoint | 897.9 ps | -2.8 ps, 49 endpoints | 30,451 | 0 | 85 min | `make pnr PNR_DESIGNS=hk_spec` |
 
 Earlier runs, before the port clock reference and the hold margins:
@@ -238,7 +240,10 @@ Earlier runs, before the port clock reference and the hold margins:
 256.6 ps BC setup, 52.3 ps WC hold and -3.4 ps BC hold on 49 endpoints, in
 29 minutes. `hk_sfu` at dd481ca (40,520 cells) was stopped in detailed
 routing after 106 minutes for the machine's memory, at 301 ps setup after
-global routing. Three runs of `hk_spec` stopped in clock tree hold repair
+global routing, and a second run at 5dbe996 was stopped in detailed routing
+with the rest of the machine's work; the run in the table took its steps up
+to global routing from that run. The wall times add up the flow's steps.
+Three runs of `hk_spec` stopped in clock tree hold repair
 at the repair's buffer limit: against the ideal port clock with a 20 ps
 margin, against a virtual port clock 350 ps late with a 20 ps margin, and
 with the present port reference and a 20 ps margin. `hk_ctl` at 7484e8d
