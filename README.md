@@ -256,8 +256,9 @@ runs above; its run at 5dbe996 is in the table.
 Each line is a check that is not met or not built, with its reason.
 
 - `make pnr` does not pass. `hk_cfma` (one lane), `hk_ctl`, `hk_cov` (an
-  8-element subarray), `hk_chol` at the proof size and `hk_iqc` (two
-  channels) meet every check. `hk_spec` routes with no DRC and meets setup
+  8-element subarray), `hk_chol` at the proof size, `hk_chol_factor` (an
+  8-element subarray), `hk_sfu` and `hk_iqc` (two channels) meet every
+  check. `hk_spec` routes with no DRC and meets setup
   but misses hold after routing, by 11.6 ps at WC on one port path
   (`tab_i[41]` to `tab_bank_q[1]`, whose delays count from the clock of a
   RAM macro that port also feeds, 49 ps ahead of the register's clock) and
@@ -265,11 +266,19 @@ Each line is a check that is not met or not built, with its reason.
   flow repairs to zero slack only, as a margin takes the repair past its
   buffer limit. This is its fourth run; a next one would repair those flops
   with a margin of a few picoseconds and reference each port to its
-  earliest register. `hk_sfu` has not finished a run: the first was stopped
-  for memory, and the second, at 5dbe996, was still in detailed routing
-  after 70 minutes there. `hk_chol_factor` has been taken to global
-  routing only, and `hk_chol_subst` and `hk_snap` have not been laid out. A unit
-  layout takes 44 to 120 minutes and 7 to 12 GB here, so this machine runs
+  earliest register. `hk_chol_subst` (4 of 8 chain slices, 26,319 cells)
+  stops in the clock tree step both times it ran, when the hold repair
+  reaches its buffer limit (5,857 buffers): at 5dbe996 with the 10 ps
+  margin, 5,427 endpoints failing at first, -87.1 ps and -8,976 ps total
+  left; at 516a180 with no margin, 3,553 endpoints at first, -41.6 ps and
+  -630.8 ps total left (estimated parasitics, both corners). The clock pins
+  of its four z file macros, 25 fF each, sit on one clock buffer and arrive
+  about 80 ps after the registers' clock, so the 432 data and address pins
+  of the macros need up to 110 ps of hold delay each, and 2,048 flops of the
+  chain rings, which shift from flop to flop, need a hold buffer each. The
+  repair leaves the worst macro address pin unrepaired. A next run would
+  give each macro clock pin its own clock buffer. SNAP_PLACEHOLDER A unit
+  layout takes 44 to 150 minutes and 7 to 12 GB here, so this machine runs
   two at a time.
 - `HK_LAYOUT_CHANNELS` (2 to 16, checked at elaboration) sets the channel
   count of the whole design. A two-channel build of `hk_iqc` is a working
