@@ -202,7 +202,10 @@ at the proof size for its control, its factor store and the wiring between
 its parts. Inside `hk_chol` the ports of these two parts meet a register
 within a multiplexer, a decoder or an adder on each side, and their other
 ports reach the ports of `hk_chol` through one multiplexer or gate at most,
-so the SDC's port budgets hold for them as for a unit.
+so the SDC's port budgets hold for them as for a unit. `make test`
+simulates the RTL of every layout design at its defines: `iqc_two`,
+`cfma_one`, `cov_sub8`, `chol_sub8` (the whole `hk_chol` with an 8-element
+subarray), `chol_subst` (`hk_chol_subst` alone) and `chol_proof`.
 
 | Unit | Cells, production size | Layout size |
 |---|---|---|
@@ -288,10 +291,12 @@ Each line is a check that is not met or not built, with its reason.
   solution index followed the channel count, so its netlist differs from
   the present two-channel build. The gate-level stream is written for 16
   channels, so no two-channel netlist is simulated.
-- The layout sizes of `make pnr` are linted by `make lint`, and `hk_cov` and
-  `hk_chol` at an 8-element subarray passed their unit tests once with
-  vectors written for that size, but no test of `make test` runs at the
-  layout sizes other than `iqc_two` and `ctl_channels`.
+- `hk_chol_subst` is simulated at its layout size (`chol_subst`, four
+  chain slices and 64 angles) alone, because `hk_chol_factor` does not
+  build with four lanes at a 16-element subarray. The testbench stands in
+  for its factor store and pivot pairs with the model's values, so the
+  flags and context that `hk_chol` adds are simulated at the production,
+  proof and 8-element sizes only.
 - The unit layouts do not time reset recovery and removal, because the SDC
   cuts timing from `rst_ni`, which in the top comes from the synchronizer.
 - `make gates` has not run to its end, so no coefficient swap has been
@@ -336,8 +341,8 @@ Each line is a check that is not met or not built, with its reason.
   its register in the `sfu` unit test and excluded from coverage as such.
 - `make lint elab test` took 17.7 minutes on a clean clone on 8 cores,
   above the ten-minute aim, when every test had a build of its own. Since
-  then the top-level tests of one size share one build (20 Verilator builds
-  for the 34 simulated tests instead of 34), the builds split generated
+  then the top-level tests of one size share one build (24 Verilator builds
+  for the 41 simulated tests), the builds split generated
   functions at 2,000 statements (production-size build 105 s instead of
   172 s, proof-size 72 s instead of 107 s, measured one at a time on a
   loaded machine), and the vectors are
