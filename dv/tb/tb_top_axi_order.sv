@@ -2,21 +2,14 @@ module tb_top_axi_order;
   import hk_pkg::*;
   import hk_tb_pkg::*;
 
-  localparam logic [31:0] RowBase = 32'h3000_0000;
   localparam logic [31:0] RingBase = 32'h9000_0000;
   localparam int unsigned Stall = 3_000;  // cycles a channel is held
 
   int unsigned group[$];  // unflagged catalog requests that share one calibration
-  int unsigned row_count = 0;
-
-  function automatic logic [31:0] next_row_addr();
-    row_count++;
-    return RowBase + 32'(row_count * 256);
-  endfunction
 
   task automatic push_group(input int unsigned count);
     for (int unsigned j = 0; j < count; j++) begin
-      env.push_catalog(group[(row_count+j)%group.size()], next_row_addr());
+      env.push_catalog(group[(env.test_row_count+j)%group.size()], env.next_row_addr());
     end
   endtask
 
@@ -267,24 +260,8 @@ module tb_top_axi_order;
   // SEQUENCE
   // ---------------------------------------------------------------------------
   task automatic main();
-    env.u_mem.read_latency = 64;
-    env.u_mem.max_reads = HK_MAX_READS;
-    fork
-      env.record_monitor();
-    join_none
-    env.reset_block(4);
-    env.request_epoch();
-    env.run_script("host_directed", 1'b0);
-    foreach (env.catalog[k]) begin
-      if (env.catalog[k].row >= 0 && env.catalog[k].error_beat == 32'hff && record_flags(
-              env.catalog[k].bits
-          ) == 8'h00 &&
-              (group.size() == 0 || env.catalog[k].cal == env.catalog[group[0]].cal)) begin
-        group.push_back(k);
-      end
-    end
-    env.check(group.size() >= 3, $sformatf(
-              "%0d unflagged catalog requests share one calibration", group.size()));
+    env.start_catalog(64);
+    env.shared_cal_group_checked(group, 3);
     write_orders();
     fast_memory();
     long_stalls();

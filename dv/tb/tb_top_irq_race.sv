@@ -14,14 +14,8 @@ module tb_top_irq_race;
   longint unsigned enable_setup_cycle = 0;
 
   always @(posedge env.clk) begin
-    if (env.psel && !env.penable && env.pwrite &&
-        env.paddr[HK_APB_ADDR_W-1:2] == REG_IRQ_STATUS[HK_APB_ADDR_W-1:2]) begin
-      clear_setup_cycle = env.cycle;
-    end
-    if (env.psel && !env.penable && env.pwrite &&
-        env.paddr[HK_APB_ADDR_W-1:2] == REG_IRQ_ENABLE[HK_APB_ADDR_W-1:2]) begin
-      enable_setup_cycle = env.cycle;
-    end
+    if (env.write_setup(REG_IRQ_STATUS)) clear_setup_cycle = env.cycle;
+    if (env.write_setup(REG_IRQ_ENABLE)) enable_setup_cycle = env.cycle;
   end
 
   // irq_o in every cycle, to time the status bits from the line

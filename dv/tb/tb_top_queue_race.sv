@@ -86,22 +86,8 @@ module tb_top_queue_race;
     int status_at[int];
     bit accepted_at[int];
     int first_accepted;
-    env.u_mem.read_latency = 16;
-    env.u_mem.max_reads = HK_MAX_READS;
-    fork
-      env.record_monitor();
-    join_none
-    env.reset_block(4);
-    env.request_epoch();
-    env.run_script("host_directed", 1'b0);
-    foreach (env.catalog[k]) begin
-      if (env.catalog[k].row >= 0 && env.catalog[k].error_beat == 32'hff && record_flags(
-              env.catalog[k].bits
-          ) == 8'h00 &&
-              (group.size() == 0 || env.catalog[k].cal == env.catalog[group[0]].cal)) begin
-        group.push_back(k);
-      end
-    end
+    env.start_catalog(16);
+    env.shared_cal_group(group);
 
     // where the row of request 4 is read, seen from the RING_RD write
     trial(1000, 1'b0, probe_offset, read_offset, accepted, queued);

@@ -6,13 +6,7 @@ module tb_top_registers;
   localparam logic [31:0] RingBase = 32'h9000_0000;
 
   int unsigned group[$];  // unflagged catalog requests that share one calibration
-  int unsigned row_count = 0;
-  reg_info_t map[$];
-
-  function automatic logic [31:0] next_row_addr();
-    row_count++;
-    return RowBase + 32'(row_count * 256);
-  endfunction
+  reg_info_t   map  [$];
 
   function automatic bit mapped(input logic [11:0] addr);
     foreach (map[k]) if (map[k].addr == addr) return 1'b1;
@@ -229,25 +223,24 @@ module tb_top_registers;
   // full queue is one more cause beside the others (interface, Requests).
   task automatic push_rules();
     int unsigned pushed;
-    logic [31:0] status;
     logic [31:0] staged;
     env.fresh_block(9);
     env.reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_PUSH_ERR));
     env.select_cal(env.catalog[group[0]].cal);
     refused_push(4'b0100, 32'h0, "push with nothing staged");
     env.monitor_consume = 1'b1;
-    env.push_catalog(group[0], next_row_addr());
+    env.push_catalog(group[0], env.next_row_addr());
     env.reg_expect(REG_PUSH_ERR, 32'h4, 32'hffff_ffff,
                    "PUSH_ERR kept by an accepted push (causes of the last refused push)");
     env.reg_expect(REG_REQ_ADDR, env.accepted_rows[0], 32'hffff_ffff,
                    "REQ_ADDR keeps the address that the push consumed");
     for (int unsigned bit_index = 0; bit_index < 6; bit_index++) begin
-      staged = next_row_addr() | 32'(1 << bit_index);
+      staged = env.next_row_addr() | 32'(1 << bit_index);
       env.reg_write(REG_REQ_ADDR, staged);
       refused_push(4'b0010, 32'(1 << STATUS_STAGED), $sformatf(
                    "push from %h, address bit %0d set", staged, bit_index));
     end
-    env.push_catalog(group[1%group.size()], next_row_addr() | 32'h40);
+    env.push_catalog(group[1%group.size()], env.next_row_addr() | 32'h40);
     env.wait_records(env.accepted_rows.size(), 50_000);
     env.monitor_consume = 1'b0;
 
@@ -257,28 +250,19 @@ module tb_top_registers;
     env.select_cal(env.catalog[group[0]].cal);
     env.reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_PUSH_ERR));
     env.write_ring_rd(16'hffff);
-    pushed = 0;
-    forever begin
-      env.reg_read(REG_STATUS, status);
-      if (status[7:0] == HK_QUEUE_DEPTH || pushed >= HK_QUEUE_DEPTH + 8) break;
-      env.push_catalog(group[pushed%group.size()], next_row_addr());
-      pushed++;
-      env.cycles(2_000);
-    end
-    env.check(status[7:0] == HK_QUEUE_DEPTH, $sformatf(
-              "queue full behind a full ring: %0d queued after %0d pushes", status[7:0], pushed));
+    env.fill_queue(group, pushed);
     // the last accepted push consumed the staged address
     refused_push(4'b0101, 32'(HK_QUEUE_DEPTH), "push into the full queue, nothing staged");
     env.reg_write(REG_CTRL, 32'h0);
     refused_push(4'b1101, 32'(HK_QUEUE_DEPTH),
                  "push into the full queue, disabled, nothing staged");
-    env.reg_write(REG_REQ_ADDR, next_row_addr() | 32'h20);
+    env.reg_write(REG_REQ_ADDR, env.next_row_addr() | 32'h20);
     refused_push(4'b1011, 32'(HK_QUEUE_DEPTH) | 32'(1 << STATUS_STAGED),
                  "push into the full queue, disabled, misaligned");
     env.reg_write(REG_CTRL, 32'h1);
     refused_push(4'b0011, 32'(HK_QUEUE_DEPTH) | 32'(1 << STATUS_STAGED),
                  "push into the full queue, misaligned");
-    staged = next_row_addr();
+    staged = env.next_row_addr();
     env.reg_write(REG_REQ_ADDR, staged);
     refused_push(4'b0001, 32'(HK_QUEUE_DEPTH) | 32'(1 << STATUS_STAGED),
                  "push into the full queue");
@@ -342,7 +326,7 @@ module tb_top_registers;
     // the steering words swapped above are put back and used by a request
     env.load_table(1'b1, 0);
     env.select_cal(env.catalog[group[0]].cal);
-    env.push_catalog(group[0], next_row_addr());
+    env.push_catalog(group[0], env.next_row_addr());
     env.wait_records(env.accepted_rows.size(), 50_000);
     env.check(env.expect_queue.size() == 0, "request after the table end accesses");
   endtask
@@ -370,7 +354,7 @@ module tb_top_registers;
     env.monitor_consume = 1'b1;
     foreach (addrs[k]) begin
       env.reg_write(REG_TAB_ADDR, 32'h0);
-      row_addr = next_row_addr();
+      row_addr = env.next_row_addr();
       env.place_row(row_addr, env.catalog[group[k%group.size()]].row, 32'hff);
       env.reg_write(REG_REQ_ADDR, row_addr);
       env.push_catalog_staged(group[k%group.size()], row_addr);
@@ -391,12 +375,12 @@ module tb_top_registers;
 
     // QUEUE_EN written right before the push
     env.reg_write(REG_CTRL, 32'h0);
-    row_addr = next_row_addr();
+    row_addr = env.next_row_addr();
     env.place_row(row_addr, env.catalog[group[0]].row, 32'hff);
     env.reg_write(REG_REQ_ADDR, row_addr);
     env.reg_write(REG_CTRL, 32'h1);
     env.push_catalog_staged(group[0], row_addr);
-    row_addr = next_row_addr();
+    row_addr = env.next_row_addr();
     env.place_row(row_addr, env.catalog[group[0]].row, 32'hff);
     env.reg_write(REG_REQ_ADDR, row_addr);
     env.reg_write(REG_CTRL, 32'h0);
@@ -424,10 +408,7 @@ module tb_top_registers;
   longint unsigned table_setup_cycle = 0;
 
   always @(posedge env.clk) begin
-    if (env.psel && !env.penable && env.pwrite &&
-        env.paddr[HK_APB_ADDR_W-1:2] == REG_TAB_DATA[HK_APB_ADDR_W-1:2]) begin
-      table_setup_cycle = env.cycle;
-    end
+    if (env.write_setup(REG_TAB_DATA)) table_setup_cycle = env.cycle;
   end
 
   task automatic busy_end();
@@ -449,7 +430,7 @@ module tb_top_registers;
       env.reg_write(REG_TAB_ADDR, 32'h0);
       wlasts = env.u_mem.wlast_log.size();
       responses = env.u_mem.write_log.size();
-      env.push_catalog(group[trial%group.size()], next_row_addr());
+      env.push_catalog(group[trial%group.size()], env.next_row_addr());
       while (env.u_mem.wlast_log.size() == wlasts) @(posedge env.clk);
       env.cycles(EdgeResponse - 7 + trial);
       env.u_apb.write(REG_TAB_DATA, word0, error, waits);
@@ -506,10 +487,7 @@ module tb_top_registers;
   int unsigned channel_next = 0;
 
   always @(posedge env.clk) begin
-    if (env.psel && !env.penable && env.pwrite &&
-        env.paddr[HK_APB_ADDR_W-1:2] == REG_IRQ_STATUS[HK_APB_ADDR_W-1:2]) begin
-      clear_setup_cycle = env.cycle;
-    end
+    if (env.write_setup(REG_IRQ_STATUS)) clear_setup_cycle = env.cycle;
     if (env.irq && !irq_seen) irq_rise_cycle = env.cycle;
     irq_seen = env.irq;
     if (bad_armed && env.adc_valid && env.adc_channel == bad_channel) begin
@@ -530,8 +508,90 @@ module tb_top_registers;
     channel_next = (channel_next + 3) % HK_CHANNELS;
   endfunction
 
+  // Trials of the race in hand, by cycles from the setup cycle to the event
+  int unsigned race_outcomes[int];
+
+  function automatic int unsigned outcomes_at(input int delta);
+    return race_outcomes.exists(delta) ? race_outcomes[delta] : 0;
+  endfunction
+
+  function automatic void queue_event(input bit discard);
+    if (discard) queue_discard();
+    else queue_skip();
+  endfunction
+
+  function automatic string event_name(input bit discard);
+    return discard ? "discard" : "sequence error";
+  endfunction
+
+  function automatic string sample_name(input bit discard);
+    return discard ? "discarded sample" : "sample out of order";
+  endfunction
+
+  // First run, the event cycle from irq_o
+  task automatic first_offset(input bit discard, input int limit, output int offset);
+    irq_rise_cycle = 0;
+    queue_event(discard);
+    env.cycles(20);
+    offset = int'(irq_rise_cycle) - 2 - int'(bad_sample_cycle);
+    env.note($sformatf(
+             "%s on the ports in cycle %0d, irq_o rises in cycle %0d",
+             sample_name(
+                 discard
+             ),
+             bad_sample_cycle,
+             irq_rise_cycle
+             ));
+    env.check(irq_rise_cycle > bad_sample_cycle && offset >= 0 && offset <= limit, $sformatf(
+              "%s %0d cycles after its sample reached the ports", event_name(discard), offset));
+  endtask
+
+  // One trial, the clearing write started delay cycles after the sample
+  task automatic race_trial(input bit discard, input int unsigned delay, input int offset,
+                            input int unsigned settle);
+    int delta;
+    logic error;
+    int unsigned waits;
+    logic [IRQ_BITS-1:0] event_bit;
+    logic [IRQ_BITS-1:0] expected;
+    event_bit = discard ? 10'(1 << IRQ_IQC_DISCARD) : 10'(1 << IRQ_IQC_SEQ);
+    env.reg_write(REG_IRQ_STATUS, 32'h3ff);
+    env.cycles(10);
+    fork
+      queue_event(discard);
+      begin
+        env.cycles(delay);
+        env.u_apb.write(REG_IRQ_STATUS, 32'(event_bit), error, waits);
+      end
+    join
+    env.cycles(settle);
+    delta = int'(bad_sample_cycle) + offset - int'(clear_setup_cycle);
+    expected = (delta >= 0) ? event_bit : '0;
+    race_outcomes[delta] = outcomes_at(delta) + 1;
+    env.check(!error, "IRQ_STATUS write without PSLVERR");
+    env.check_irq(expected, event_bit, event_bit, $sformatf(
+                  "%s %0d cycles after the clearing write's setup cycle", event_name(discard), delta
+                  ));
+  endtask
+
+  function automatic void check_spread(input string what);
+    env.check(race_outcomes.exists(-1) && race_outcomes.exists(0) && race_outcomes.exists(1),
+              $sformatf(
+              "%s one cycle before, in and after the setup cycle: %0d, %0d, %0d",
+              what,
+              outcomes_at(
+                  -1
+              ),
+              outcomes_at(
+                  0
+              ),
+              outcomes_at(
+                  1
+              )
+              ));
+  endfunction
+
   task automatic sequence_race();
-    int unsigned outcomes[int];
     int offset;
     int unsigned errors_expected;
     env.fresh_block(9);
@@ -543,55 +603,15 @@ module tb_top_registers;
     env.check(!env.irq, "irq_o low after the first sample");
 
     // first run: the event cycle from irq_o
-    irq_rise_cycle = 0;
-    queue_skip();
-    env.cycles(20);
-    offset = int'(irq_rise_cycle) - 2 - int'(bad_sample_cycle);
-    env.note($sformatf(
-             "sample out of order on the ports in cycle %0d, irq_o rises in cycle %0d",
-             bad_sample_cycle,
-             irq_rise_cycle
-             ));
-    env.check(irq_rise_cycle > bad_sample_cycle && offset >= 0 && offset <= 4, $sformatf(
-              "sequence error %0d cycles after its sample reached the ports", offset));
+    first_offset(1'b0, 4, offset);
     errors_expected = 1;
 
+    race_outcomes.delete();
     for (int unsigned trial = 0; trial < RaceTrials; trial++) begin
-      int delta;
-      logic error;
-      int unsigned waits;
-      logic [IRQ_BITS-1:0] expected;
-      env.reg_write(REG_IRQ_STATUS, 32'h3ff);
-      env.cycles(10);
-      fork
-        queue_skip();
-        begin
-          env.cycles(trial);
-          env.u_apb.write(REG_IRQ_STATUS, 32'(1 << IRQ_IQC_SEQ), error, waits);
-        end
-      join
-      env.cycles(10);
+      race_trial(1'b0, trial, offset, 10);
       errors_expected++;
-      delta = int'(bad_sample_cycle) + offset - int'(clear_setup_cycle);
-      expected = (delta >= 0) ? 10'(1 << IRQ_IQC_SEQ) : '0;
-      if (outcomes.exists(delta)) outcomes[delta]++;
-      else outcomes[delta] = 1;
-      env.check(!error, "IRQ_STATUS write without PSLVERR");
-      env.check_irq(expected, 10'(1 << IRQ_IQC_SEQ), 10'(1 << IRQ_IQC_SEQ), $sformatf(
-                    "sequence error %0d cycles after the clearing write's setup cycle", delta));
     end
-    env.check(outcomes.exists(-1) && outcomes.exists(0) && outcomes.exists(1), $sformatf(
-              "sequence errors one cycle before, in and after the setup cycle: %0d, %0d, %0d",
-              outcomes.exists(
-                  -1
-              ) ? outcomes[-1] : 0,
-              outcomes.exists(
-                  0
-              ) ? outcomes[0] : 0,
-              outcomes.exists(
-                  1
-              ) ? outcomes[1] : 0
-              ));
+    check_spread("sequence errors");
     env.reg_expect(REG_IQC_SEQ_ERRORS, 32'(errors_expected), 32'hffff_ffff,
                    "IQC_SEQ_ERRORS counts every sample out of order");
   endtask
@@ -621,7 +641,6 @@ module tb_top_registers;
   endtask
 
   task automatic discard_race();
-    int unsigned outcomes[int];
     int offset;
     int unsigned discards_expected;
     env.reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_IQC_DISCARD));
@@ -631,60 +650,20 @@ module tb_top_registers;
 
     // first run: the event cycle from irq_o
     hold_one_beat();
-    irq_rise_cycle = 0;
-    queue_discard();
-    env.cycles(20);
-    offset = int'(irq_rise_cycle) - 2 - int'(bad_sample_cycle);
-    env.note($sformatf(
-             "discarded sample on the ports in cycle %0d, irq_o rises in cycle %0d",
-             bad_sample_cycle,
-             irq_rise_cycle
-             ));
-    env.check(irq_rise_cycle > bad_sample_cycle && offset >= 0 && offset <= 8, $sformatf(
-              "discard %0d cycles after its sample reached the ports", offset));
+    first_offset(1'b1, 8, offset);
     env.u_sink.ready_pct = 100;
     env.cycles(10);
     discards_expected = 1;
 
+    race_outcomes.delete();
     for (int unsigned trial = 0; trial < RaceTrials + 4; trial++) begin
-      int delta;
-      logic error;
-      int unsigned waits;
-      logic [IRQ_BITS-1:0] expected;
       hold_one_beat();
-      env.reg_write(REG_IRQ_STATUS, 32'h3ff);
-      env.cycles(10);
-      fork
-        queue_discard();
-        begin
-          env.cycles(trial);
-          env.u_apb.write(REG_IRQ_STATUS, 32'(1 << IRQ_IQC_DISCARD), error, waits);
-        end
-      join
-      env.cycles(12);
+      race_trial(1'b1, trial, offset, 12);
       discards_expected++;
-      delta = int'(bad_sample_cycle) + offset - int'(clear_setup_cycle);
-      expected = (delta >= 0) ? 10'(1 << IRQ_IQC_DISCARD) : '0;
-      if (outcomes.exists(delta)) outcomes[delta]++;
-      else outcomes[delta] = 1;
-      env.check(!error, "IRQ_STATUS write without PSLVERR");
-      env.check_irq(expected, 10'(1 << IRQ_IQC_DISCARD), 10'(1 << IRQ_IQC_DISCARD), $sformatf(
-                    "discard %0d cycles after the clearing write's setup cycle", delta));
       env.u_sink.ready_pct = 100;
       env.cycles(10);
     end
-    env.check(outcomes.exists(-1) && outcomes.exists(0) && outcomes.exists(1), $sformatf(
-              "discards one cycle before, in and after the setup cycle: %0d, %0d, %0d",
-              outcomes.exists(
-                  -1
-              ) ? outcomes[-1] : 0,
-              outcomes.exists(
-                  0
-              ) ? outcomes[0] : 0,
-              outcomes.exists(
-                  1
-              ) ? outcomes[1] : 0
-              ));
+    check_spread("discards");
     env.reg_expect(REG_IQC_DISCARDS, 32'(discards_expected), 32'hffff_ffff,
                    "IQC_DISCARDS counts every discarded sample");
   endtask
@@ -755,25 +734,9 @@ module tb_top_registers;
   // SEQUENCE
   // ---------------------------------------------------------------------------
   task automatic main();
-    env.u_mem.read_latency = 64;
-    env.u_mem.max_reads = HK_MAX_READS;
-    fork
-      env.record_monitor();
-    join_none
-    env.reset_block(4);
-    env.request_epoch();
     register_map(map);
-    env.run_script("host_directed", 1'b0);
-    foreach (env.catalog[k]) begin
-      if (env.catalog[k].row >= 0 && env.catalog[k].error_beat == 32'hff && record_flags(
-              env.catalog[k].bits
-          ) == 8'h00 &&
-              (group.size() == 0 || env.catalog[k].cal == env.catalog[group[0]].cal)) begin
-        group.push_back(k);
-      end
-    end
-    env.check(group.size() >= 3, $sformatf(
-              "%0d unflagged catalog requests share one calibration", group.size()));
+    env.start_catalog(64);
+    env.shared_cal_group_checked(group, 3);
     field_masks();
     address_decode();
     write_one_to_clear();

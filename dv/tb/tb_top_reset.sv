@@ -2,18 +2,11 @@ module tb_top_reset;
   import hk_pkg::*;
   import hk_tb_pkg::*;
 
-  localparam logic [31:0] RowBase = 32'h3000_0000;
   localparam logic [31:0] RingBase = 32'h9000_0000;
   localparam int unsigned Points = 5;
 
   int unsigned group[$];  // unflagged catalog requests that share one calibration
-  int unsigned row_count = 0;
   logic [31:0] sample_state = 32'h2545_f491;
-
-  function automatic logic [31:0] next_row_addr();
-    row_count++;
-    return RowBase + 32'(row_count * 256);
-  endfunction
 
   function automatic logic [31:0] draw();
     sample_state = sample_state ^ (sample_state << 13);
@@ -64,7 +57,8 @@ module tb_top_reset;
     if (point == 3) env.u_mem.w_ready_hold = 1'b1;
     if (point == 4) env.u_mem.write_latency = 400;
     wlasts = env.u_mem.wlast_log.size();
-    for (int unsigned j = 0; j < 2; j++) env.push_catalog(group[j%group.size()], next_row_addr());
+    for (int unsigned j = 0; j < 2; j++)
+      env.push_catalog(group[j%group.size()], env.next_row_addr());
     case (point)
       0: ;
       1: while (env.u_mem.ar_log.size() <= env.ar_base) @(posedge env.clk);
@@ -83,7 +77,7 @@ module tb_top_reset;
     env.cycles(3);
     env.u_mem.w_ready_hold = 1'b0;
     env.u_mem.write_latency = 4;
-    staged_addr = next_row_addr();
+    staged_addr = env.next_row_addr();
     fork
       begin
         @(negedge env.clk);
@@ -155,24 +149,8 @@ module tb_top_reset;
   // ---------------------------------------------------------------------------
   task automatic main();
     int unsigned matched_before;
-    env.u_mem.read_latency = 64;
-    env.u_mem.max_reads = HK_MAX_READS;
-    fork
-      env.record_monitor();
-    join_none
-    env.reset_block(4);
-    env.request_epoch();
-    env.run_script("host_directed", 1'b0);
-    foreach (env.catalog[k]) begin
-      if (env.catalog[k].row >= 0 && env.catalog[k].error_beat == 32'hff && record_flags(
-              env.catalog[k].bits
-          ) == 8'h00 &&
-              (group.size() == 0 || env.catalog[k].cal == env.catalog[group[0]].cal)) begin
-        group.push_back(k);
-      end
-    end
-    env.check(group.size() >= 3, $sformatf(
-              "%0d unflagged catalog requests share one calibration", group.size()));
+    env.start_catalog(64);
+    env.shared_cal_group_checked(group, 3);
     matched_before = env.records_matched;
     for (int unsigned point = 0; point < Points; point++) begin
       reset_at(point, 1 + point % 2);

@@ -91,16 +91,7 @@ module tb_top_ring;
   task automatic decode_errors();
     int found;
     logic [31:0] row_addr;
-    found = -1;
-    foreach (env.catalog[k]) begin
-      if (found < 0 && env.catalog[k].row >= 0 && env.catalog[k].error_beat != 32'hff &&
-          record_flags(
-              env.catalog[k].bits
-          ) == 8'(1 << FLAG_READ_ERROR)) begin
-        found = k;
-      end
-    end
-    env.check(found >= 0, "catalog has a request whose only flag is read_error");
+    found = env.read_error_entry();
     if (found < 0) return;
     env.fresh_block(9);
     env.select_cal(env.catalog[found].cal);
@@ -127,24 +118,8 @@ module tb_top_ring;
   endtask
 
   task automatic main();
-    env.u_mem.read_latency = 64;
-    env.u_mem.max_reads = HK_MAX_READS;
-    fork
-      env.record_monitor();
-    join_none
-    env.reset_block(4);
-    env.request_epoch();
-    env.run_script("host_directed", 1'b0);
-    foreach (env.catalog[k]) begin
-      if (env.catalog[k].row >= 0 && env.catalog[k].error_beat == 32'hff && record_flags(
-              env.catalog[k].bits
-          ) == 8'h00 &&
-              (group.size() == 0 || env.catalog[k].cal == env.catalog[group[0]].cal)) begin
-        group.push_back(k);
-      end
-    end
-    env.check(group.size() >= 5, $sformatf(
-              "%0d unflagged catalog requests share one calibration", group.size()));
+    env.start_catalog(64);
+    env.shared_cal_group_checked(group, 5);
     ring_wrap();
     ring_ahead();
     decode_errors();

@@ -2,7 +2,6 @@ module tb_top_ring_limits;
   import hk_pkg::*;
   import hk_tb_pkg::*;
 
-  localparam logic [31:0] RowBase = 32'h3000_0000;
   localparam logic [31:0] RingBase = 32'h9000_0000;
   localparam logic [31:0] TopBase = 32'hffff_ffc0;  // last two records of the address space
   localparam logic [31:0] TopRow = 32'hffff_ff80;  // last aligned row below the ring
@@ -10,12 +9,6 @@ module tb_top_ring_limits;
   localparam int unsigned Waiting = 5_000;  // cycles that must pass with no record written
 
   int unsigned group[$];  // unflagged catalog requests that share one calibration
-  int unsigned row_count = 0;
-
-  function automatic logic [31:0] next_row_addr();
-    row_count++;
-    return RowBase + 32'(row_count * 256);
-  endfunction
 
   function automatic logic [31:0] status_word(input int unsigned queued,
                                               input int unsigned in_flight);
@@ -34,10 +27,10 @@ module tb_top_ring_limits;
     env.select_cal(env.catalog[group[0]].cal);
     env.monitor_consume = 1'b1;
     if (HK_ROW_BURSTS * HK_BURST_BYTES <= 64) env.push_catalog(group[0], TopRow);
-    else env.push_catalog(group[0], next_row_addr());
+    else env.push_catalog(group[0], env.next_row_addr());
     for (int unsigned j = 1; j < 6; j++) begin
       env.wait_queue(1'b1, 0, 20_000);
-      env.push_catalog(group[j%group.size()], next_row_addr());
+      env.push_catalog(group[j%group.size()], env.next_row_addr());
     end
     env.wait_records(6, 50_000);
     env.monitor_consume = 1'b0;
@@ -62,7 +55,8 @@ module tb_top_ring_limits;
     env.reg_expect(REG_RING_LOG, 32'd15, 32'hffff_ffff, "RING_LOG 15");
     env.select_cal(env.catalog[group[0]].cal);
     env.write_ring_rd(16'h8000);
-    for (int unsigned j = 0; j < 2; j++) env.push_catalog(group[j%group.size()], next_row_addr());
+    for (int unsigned j = 0; j < 2; j++)
+      env.push_catalog(group[j%group.size()], env.next_row_addr());
     env.cycles(Waiting);
     env.check(env.seen.size() == 0, $sformatf(
               "RING_LOG 15, RING_RD 0x8000: %0d records written after %0d cycles (none expected)",
@@ -100,13 +94,13 @@ module tb_top_ring_limits;
     env.select_cal(env.catalog[group[0]].cal);
     for (int unsigned j = 0; j < 3; j++) begin
       env.wait_queue(1'b1, 0, 20_000);
-      env.push_catalog(group[j%group.size()], next_row_addr());
+      env.push_catalog(group[j%group.size()], env.next_row_addr());
     end
     env.wait_records(3, 20_000);
     env.setup_ring(SecondBase, 0);
     env.reg_expect(REG_RING_BASE, SecondBase, 32'hffff_ffff, "RING_BASE moved with records unread");
     env.reg_expect(REG_RING_LOG, 32'h0, 32'hffff_ffff, "RING_LOG 0 with records unread");
-    env.push_catalog(group[0], next_row_addr());
+    env.push_catalog(group[0], env.next_row_addr());
     env.cycles(Waiting);
     env.check(env.seen.size() == 3, $sformatf(
               "ring of one with three records unread: %0d records after %0d cycles (3 expected)",
@@ -125,7 +119,7 @@ module tb_top_ring_limits;
     env.setup_ring(ThirdBase, 3);
     for (int unsigned j = 0; j < 3; j++) begin
       env.wait_queue(1'b1, 0, 20_000);
-      env.push_catalog(group[j%group.size()], next_row_addr());
+      env.push_catalog(group[j%group.size()], env.next_row_addr());
     end
     env.wait_records(7, 20_000);
     env.check(env.expect_queue.size() == 0 && env.seen.size() == 7, $sformatf(
@@ -158,7 +152,7 @@ module tb_top_ring_limits;
       begin
         for (int unsigned j = 0; j < 8; j++) begin
           env.wait_queue(1'b1, 0, 20_000);
-          env.push_catalog(group[j%group.size()], next_row_addr());
+          env.push_catalog(group[j%group.size()], env.next_row_addr());
         end
         env.wait_records(8, 50_000);
         done = 1'b1;
@@ -219,7 +213,7 @@ module tb_top_ring_limits;
     env.reg_write(REG_IRQ_STATUS, 32'h3ff);
     env.u_mem.write_latency = 600;
     wlasts = env.u_mem.wlast_log.size();
-    env.push_catalog(group[0], next_row_addr());
+    env.push_catalog(group[0], env.next_row_addr());
     while (env.u_mem.wlast_log.size() == wlasts) @(posedge env.clk);
     env.cycles(10);
     env.check(env.seen.size() == 0, "write response still held after WLAST");
@@ -243,22 +237,12 @@ module tb_top_ring_limits;
   // specification (Queue and fetch) does not name it, so requests already
   // queued still run when it is cleared, and pushes are refused.
   task automatic queue_disabled();
-    logic [31:0] status;
     logic [31:0] row_addr;
     int unsigned pushed;
     env.fresh_block(0);
     env.select_cal(env.catalog[group[0]].cal);
     env.write_ring_rd(16'hffff);
-    pushed = 0;
-    forever begin
-      env.reg_read(REG_STATUS, status);
-      if (status[7:0] == HK_QUEUE_DEPTH || pushed >= HK_QUEUE_DEPTH + 8) break;
-      env.push_catalog(group[pushed%group.size()], next_row_addr());
-      pushed++;
-      env.cycles(2_000);
-    end
-    env.check(status[7:0] == HK_QUEUE_DEPTH, $sformatf(
-              "queue full behind a full ring: %0d queued after %0d pushes", status[7:0], pushed));
+    env.fill_queue(group, pushed);
     env.reg_write(REG_CTRL, 32'h0);
     env.reg_expect(REG_CTRL, 32'h0, 32'hffff_ffff, "QUEUE_EN cleared");
     env.monitor_consume = 1'b1;
@@ -272,7 +256,7 @@ module tb_top_ring_limits;
               pushed
               ));
     env.reg_expect(REG_STATUS, 32'h0, 32'h0000_ffff, "STATUS empty with QUEUE_EN clear");
-    row_addr = next_row_addr();
+    row_addr = env.next_row_addr();
     env.place_row(row_addr, env.catalog[group[0]].row, 32'hff);
     env.reg_write(REG_REQ_ADDR, row_addr);
     env.reg_write_expect(REG_REQ_PUSH, 32'h3c00_0000, 1'b1, "push with QUEUE_EN clear");
@@ -290,16 +274,7 @@ module tb_top_ring_limits;
   task automatic exokay_responses();
     int found;
     logic [31:0] row_addr;
-    found = -1;
-    foreach (env.catalog[k]) begin
-      if (found < 0 && env.catalog[k].row >= 0 && env.catalog[k].error_beat != 32'hff &&
-          record_flags(
-              env.catalog[k].bits
-          ) == 8'(1 << FLAG_READ_ERROR)) begin
-        found = k;
-      end
-    end
-    env.check(found >= 0, "catalog has a request whose only flag is read_error");
+    found = env.read_error_entry();
     if (found < 0) return;
     env.fresh_block(9);
     env.reg_write(REG_IRQ_ENABLE, 32'h0000_000f);
@@ -307,7 +282,7 @@ module tb_top_ring_limits;
 
     // a row beat answered EXOKAY, the record OKAY
     env.select_cal(env.catalog[found].cal);
-    row_addr = next_row_addr();
+    row_addr = env.next_row_addr();
     env.place_row(row_addr, env.catalog[found].row, 32'hff);
     env.u_mem.read_resp[(row_addr+32'(env.catalog[found].error_beat*(HK_AXI_DATA_W/8)))>>4] =
         RespExokay;
@@ -322,7 +297,7 @@ module tb_top_ring_limits;
     // an unflagged request whose record is answered EXOKAY
     env.select_cal(env.catalog[group[0]].cal);
     env.u_mem.write_resp[env.accepted_rows.size()] = RespExokay;
-    env.push_catalog(group[0], next_row_addr());
+    env.push_catalog(group[0], env.next_row_addr());
     env.wait_records(2, 20_000);
     env.check(env.expect_queue.size() == 0 && env.seen[1].resp == RespExokay, $sformatf(
               "record answered EXOKAY: %0d records still expected, BRESP %b",
@@ -350,7 +325,7 @@ module tb_top_ring_limits;
     env.u_mem.w_ready_hold = 1'b1;
     for (int unsigned j = 0; j < 5; j++) begin
       env.wait_queue(1'b1, 0, 20_000);
-      env.push_catalog(group[j%group.size()], next_row_addr());
+      env.push_catalog(group[j%group.size()], env.next_row_addr());
     end
     while (!env.wvalid) @(posedge env.clk);
     env.cycles(50);
@@ -380,7 +355,7 @@ module tb_top_ring_limits;
     env.monitor_consume = 1'b1;
     for (int unsigned j = 0; j < 3; j++) begin
       env.wait_queue(1'b1, 0, 20_000);
-      env.push_catalog(group[j%group.size()], next_row_addr());
+      env.push_catalog(group[j%group.size()], env.next_row_addr());
     end
     env.wait_records(3, 50_000);
     env.monitor_consume = 1'b0;
@@ -436,7 +411,7 @@ module tb_top_ring_limits;
 
     // REQ_ADDR
     env.fresh_block(9);
-    row_addr = next_row_addr();
+    row_addr = env.next_row_addr();
     reset_in_access(REG_REQ_ADDR, row_addr, error, waits);
     env.reg_expect(REG_REQ_ADDR, error ? 32'h0 : row_addr, 32'hffff_ffff, $sformatf(
                    "REQ_ADDR after a write across a reset with PSLVERR %0d", error));
@@ -457,7 +432,7 @@ module tb_top_ring_limits;
     // REQ_PUSH with an address staged and the queue enabled before the reset
     env.fresh_block(9);
     env.select_cal(env.catalog[group[0]].cal);
-    row_addr = next_row_addr();
+    row_addr = env.next_row_addr();
     env.place_row(row_addr, env.catalog[group[0]].row, 32'hff);
     env.reg_write(REG_REQ_ADDR, row_addr);
     reset_in_access(REG_REQ_PUSH, {env.catalog[group[0]].lambda, env.catalog[group[0]].cell_idx},
@@ -478,24 +453,8 @@ module tb_top_ring_limits;
   // SEQUENCE
   // ---------------------------------------------------------------------------
   task automatic main();
-    env.u_mem.read_latency = 64;
-    env.u_mem.max_reads = HK_MAX_READS;
-    fork
-      env.record_monitor();
-    join_none
-    env.reset_block(4);
-    env.request_epoch();
-    env.run_script("host_directed", 1'b0);
-    foreach (env.catalog[k]) begin
-      if (env.catalog[k].row >= 0 && env.catalog[k].error_beat == 32'hff && record_flags(
-              env.catalog[k].bits
-          ) == 8'h00 &&
-              (group.size() == 0 || env.catalog[k].cal == env.catalog[group[0]].cal)) begin
-        group.push_back(k);
-      end
-    end
-    env.check(group.size() >= 3, $sformatf(
-              "%0d unflagged catalog requests share one calibration", group.size()));
+    env.start_catalog(64);
+    env.shared_cal_group_checked(group, 3);
     top_of_space();
     largest_ring();
     ring_resized();

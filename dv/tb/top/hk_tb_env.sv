@@ -473,6 +473,11 @@ module hk_tb_env;
     return (addr == REG_TAB_DATA) ? 2 : 0;
   endfunction
 
+  // Setup phase of a write to the register at addr on the ports
+  function automatic bit write_setup(input logic [11:0] addr);
+    return psel && !penable && pwrite && paddr[HK_APB_ADDR_W-1:2] == addr[HK_APB_ADDR_W-1:2];
+  endfunction
+
   // A transfer that must complete with the given PSLVERR. Wait states are
   // checked on every transfer that completes without error.
   task automatic reg_write_expect(input logic [11:0] addr, input logic [31:0] data,

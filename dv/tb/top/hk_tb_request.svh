@@ -736,6 +736,15 @@ function automatic logic [31:0] pass_row_addr();
   return PassRowBase + 32'(pass_row_count * 256);
 endfunction
 
+// Row addresses of a test's own pushes, apart from those of the passes.
+localparam logic [31:0] TestRowBase = 32'h3000_0000;
+int unsigned test_row_count = 0;
+
+function automatic logic [31:0] next_row_addr();
+  test_row_count++;
+  return TestRowBase + 32'(test_row_count * 256);
+endfunction
+
 // Distinct requests of the catalog: row, error beat, tables and lambda.
 function automatic void distinct_catalog(output int unsigned chosen[$]);
   chosen.delete();
@@ -752,6 +761,57 @@ function automatic void distinct_catalog(output int unsigned chosen[$]);
     if (!known && catalog[k].row >= 0) chosen.push_back(k);
   end
 endfunction
+
+// Unflagged catalog requests with a row and no error beat, all with the
+// calibration of the first one found.
+function automatic void shared_cal_group(output int unsigned group[$]);
+  group.delete();
+  foreach (catalog[k]) begin
+    if (catalog[k].row >= 0 && catalog[k].error_beat == 32'hff && record_flags(
+            catalog[k].bits
+        ) == 8'h00 && (group.size() == 0 || catalog[k].cal == catalog[group[0]].cal)) begin
+      group.push_back(k);
+    end
+  end
+endfunction
+
+function automatic void shared_cal_group_checked(output int unsigned group[$],
+                                                 input int unsigned least);
+  shared_cal_group(group);
+  check(group.size() >= least, $sformatf(
+        "%0d unflagged catalog requests share one calibration", group.size()));
+endfunction
+
+// First catalog request whose only flag is read_error, or -1.
+function automatic int read_error_entry();
+  int found;
+  found = -1;
+  foreach (catalog[k]) begin
+    if (found < 0 && catalog[k].row >= 0 && catalog[k].error_beat != 32'hff && record_flags(
+            catalog[k].bits
+        ) == 8'(1 << FLAG_READ_ERROR)) begin
+      found = k;
+    end
+  end
+  check(found >= 0, "catalog has a request whose only flag is read_error");
+  return found;
+endfunction
+
+// Pushes from the group until the queue is full, or eight past its depth,
+// behind a ring that takes no record.
+task automatic fill_queue(input int unsigned group[$], output int unsigned pushed);
+  logic [31:0] status;
+  pushed = 0;
+  forever begin
+    reg_read(REG_STATUS, status);
+    if (status[7:0] == HK_QUEUE_DEPTH || pushed >= HK_QUEUE_DEPTH + 8) break;
+    push_catalog(group[pushed%group.size()], next_row_addr());
+    pushed++;
+    cycles(2_000);
+  end
+  check(status[7:0] == HK_QUEUE_DEPTH, $sformatf(
+        "queue full behind a full ring: %0d queued after %0d pushes", status[7:0], pushed));
+endtask
 
 // Reset, steering table 0, a ring of 2^9 records that the host empties as
 // records arrive, and the queue enabled.
@@ -840,6 +900,22 @@ task automatic latency_pass(input string label);
             ));
     end
   end
+endtask
+
+// -----------------------------------------------------------------------------
+// START OF A TEST
+// -----------------------------------------------------------------------------
+// The record monitor running, the block out of reset and the catalog of the
+// directed host script read without replaying it.
+task automatic start_catalog(input int unsigned read_latency);
+  u_mem.read_latency = read_latency;
+  u_mem.max_reads = HK_MAX_READS;
+  fork
+    record_monitor();
+  join_none
+  reset_block(4);
+  request_epoch();
+  run_script("host_directed", 1'b0);
 endtask
 
 // -----------------------------------------------------------------------------
