@@ -30,20 +30,7 @@ module tb_gates_spec;
   localparam int unsigned HOST_READS = 512;
   localparam int unsigned WATCHDOG = 200_000;
 
-  // ---------------------------------------------------------------------------
-  // CLOCK AND RESET
-  // ---------------------------------------------------------------------------
-  // rst_n starts unknown like every flop and macro word of the netlist.
-  logic            clk = 1'b0;
-  logic            rst_n;
-  longint unsigned cycle = 0;
-  logic            powered = 1'b0;  // a rising edge has passed in reset
-
-  always #HALF_PERIOD clk = ~clk;
-
-  always @(posedge clk) cycle <= cycle + 1;
-
-  always @(posedge clk) if (rst_n === 1'b0) powered <= 1'b1;
+  `include "tb_gates_unit.svh"
 
   // ---------------------------------------------------------------------------
   // PORTS
@@ -93,51 +80,16 @@ module tb_gates_spec;
   );
 
   // ---------------------------------------------------------------------------
-  // BOOKKEEPING
-  // ---------------------------------------------------------------------------
-  int unsigned checks = 0;
-  int unsigned errors = 0;
-
-  function automatic void check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      if (errors <= 50) $display("ERROR cycle %0d: %s", cycle, what);
-    end
-  endfunction
-
-  always @(posedge clk) begin
-    if (cycle >= WATCHDOG) begin
-      $display("ERROR watchdog: %0d cycles reached", cycle);
-      finish();
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // CONTROL OUTPUTS
   // ---------------------------------------------------------------------------
-  // Checked at the falling edges from the first rising edge in reset on.
-  int          known_after = -1;  // falling edges from the first in reset to all known
-  int unsigned unknown_samples = 0;
-  int unsigned active_in_reset = 0;
-  int unsigned samples_checked = 0;
-  int unsigned reset_samples = 0;
-
   always @(negedge clk) begin
     if (powered) begin
-      samples_checked++;
-      if (^{res_valid, sfu_req[SFU_REQ_W-1]} === 1'bx) begin
-        unknown_samples++;
-        if (unknown_samples <= 10) begin
-          $display("ERROR cycle %0d: res_valid_o %b, sfu_req_o.valid %b", cycle, res_valid,
-                   sfu_req[SFU_REQ_W-1]);
-        end
-      end else if (known_after < 0) begin
-        known_after = int'(samples_checked);
-      end
-      if (rst_n !== 1'b1) begin
-        reset_samples++;
-        if (res_valid !== 1'b0 || sfu_req[SFU_REQ_W-1] !== 1'b0) active_in_reset++;
+      if (control_sample(
+              ^{res_valid, sfu_req[SFU_REQ_W-1]} === 1'bx,
+              res_valid !== 1'b0 || sfu_req[SFU_REQ_W-1] !== 1'b0
+          )) begin
+        $display("ERROR cycle %0d: res_valid_o %b, sfu_req_o.valid %b", cycle, res_valid,
+                 sfu_req[SFU_REQ_W-1]);
       end
     end
   end
@@ -505,27 +457,6 @@ module tb_gates_spec;
       steer_read($urandom_range(0, STEER_DEPTH - 1));
     check(!expect_record, $sformatf("case %s: no record", case_name[current_case]));
     expect_record = 1'b0;
-  endtask
-
-  // ---------------------------------------------------------------------------
-  // CLOSE
-  // ---------------------------------------------------------------------------
-  task automatic finish();
-    check(
-        samples_checked != 0 && reset_samples != 0, $sformatf(
-        "control outputs checked on %0d falling edges, %0d in reset", samples_checked, reset_samples
-        ));
-    check(unknown_samples == 0 && known_after >= 0, $sformatf(
-          "control outputs unknown on %0d falling edges", unknown_samples));
-    check(active_in_reset == 0, $sformatf(
-          "control outputs active in reset on %0d falling edges", active_in_reset));
-    $display(
-        "GATES reset: control outputs known from falling edge %0d, unknown on %0d of %0d falling edges checked, %0d in reset, %0d active in reset",
-        known_after, unknown_samples, samples_checked, reset_samples, active_in_reset);
-    $display("GATES summary: %0d checks, %0d errors, %0d cycles", checks, errors, cycle);
-    if (errors == 0 && checks != 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
   endtask
 
   // ---------------------------------------------------------------------------
