@@ -736,7 +736,9 @@ module tb_chol;
     lane_start = 1'b0;
     chol_start = 1'b0;
     chol_ctx = '0;
-    rst_n = 1'b0;
+    // a falling edge ahead of the first clock edge resets every flop
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     if ($test$plusargs("trace")) begin
       $dumpfile("tb_chol.vcd");
       $dumpvars();
