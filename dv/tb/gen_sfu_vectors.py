@@ -326,6 +326,17 @@ def directed_sums():
             (1, 1, 1, 1, 1), (0, 1, 1, 1, 0), (-(1 << 33), (1 << 33) - 1, 1 << 48, 1 << 48, -(1 << 48))]
 
 
+def negative_det_sums():
+    """Sums no sample window gives, with c^2 two to four times vI*vQ, so that
+    the product c*c has the larger exponent when D is formed."""
+    sums = []
+    for index in range(CHANNELS):
+        var = (index + 1) << 30
+        cov = 2 * var if index % 2 == 0 else (3 * var) // 2
+        sums.append((0, 0, var, var, cov if index % 4 < 2 else -cov))
+    return sums
+
+
 # SOLVER STIMULUS
 
 def signal_sums(rng, wlog, kind):
@@ -431,6 +442,7 @@ def solver_runs(rng):
                   (0, 0, 1, 4, 0)]))
     runs.append(("random_containers", 16, FORCE_NONE, [random_sums(rng) for _ in range(CHANNELS)]))
     runs.append(("boundaries", 14, FORCE_NONE, directed_sums()))
+    runs.append(("det_negative", 14, FORCE_NONE, negative_det_sums()))
     runs.append(("sticky_ties", 14, FORCE_NONE,
                  STICKY_TIES + [signal_sums(rng, 14, "sweep") for _ in range(CHANNELS - len(STICKY_TIES))]))
     for wlog in (0, 31):
