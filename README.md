@@ -160,7 +160,9 @@ of the cores and a test run takes one.
 | whole-top proof at proof size: one record per push, push order, latency bound | proved | unbounded, k-induction depth 8 | `make formal` (`top_order`) |
 | setup slack at 2,500 ps, slow corner, full design at production size | 0 ps or more | 207.4 ps after pre-placement buffering (the covariance update of the `hk_sfu` solver), 398.7 ps before it, 0 of 74,221 endpoints failing, 631,720 cells, at commit 16deaae | `make synth` |
 | records bit-exact, proof-size netlist in Icarus from unknown state | all | 59 of 59, the whole directed host script with a reset in it, 21,545 cycles, netlist of commit 5dbe996 | `make gates` |
-| control outputs known after reset from unknown state, proof-size and production netlists | known | from `rst_n` falling, before the first clock edge, on every later cycle of each run, netlists of commit 5dbe996 | `make gates` |
+| corrector stream and registers bit-exact through a coefficient swap, proof-size netlist in Icarus from unknown state | all | not met: 271,287 beats equal up to the swap, then all 1,040 beats and 109 of 171 register reads unknown, 275,128 cycles, netlist of commit 5dbe996 | `make gates` (`proof_stream`) |
+| memory macros and units at gate level from unknown state | all equal to the model | `hk_spec` 17,178 checks through all eight `fakeram7_256x32`, `hk_chol_subst` 253,452 of 253,452 lane operations through four `fakeregfile_128x64`, `hk_ctl` 87 of 87 records, 0 errors | `make gates` (`spec_macros`, `regfile_macros`, `ctl_unit`) |
+| control outputs known after reset from unknown state, proof-size and production netlists | known | from `rst_n` falling, before the first clock edge, on every later cycle of each run (276,142 cycles in the stream run), proof-size netlist of commit 5dbe996, production netlist of 16deaae | `make gates` |
 | time of `make lint elab test`, clean clone, 8 cores | 10 minutes | 17.7 minutes, with the pip installs and the vectors, before the top-level tests shared their builds; at commit 37bab2c the tests with the vectors took 13.6 minutes (815 s) with two unit layouts on 6 of the cores alongside (not timed on a quiet machine) | `.ci/run` |
 | time of the whole CI command, clean clone, 8 cores | 30 minutes | 24.2 minutes (1,449 s) at commit 37bab2c, with two unit layouts on 6 of the cores and a gate-level simulation alongside; 27.2 minutes on a quiet machine before the top-level tests shared their builds | `.ci/run` |
 
@@ -299,27 +301,36 @@ Each line is a check that is not met or not built, with its reason.
   proof and 8-element sizes only.
 - The unit layouts do not time reset recovery and removal, because the SDC
   cuts timing from `rst_ni`, which in the top comes from the synchronizer.
-- `make gates` has not run to its end, so no coefficient swap has been
-  checked at gate level. The `iqc_gates` run is 275,133 cycles, and Icarus
-  manages 10 to 40 cycles a second on the proof-size netlist on a shared
-  machine, so it takes two to eight hours. Most of that time goes to the
-  flops, which see every clock edge (about 17 ms a cycle with the design
-  idle). The last run, on the 244,611-cell proof-size netlist of commit
-  5dbe996, passed the cell model check and the host script run (59 of 59
-  records, 21,545 cycles), and had compared 118,708 stream beats, none
-  different, after 120,000 cycles, when these figures were written and the
-  run had not ended. The
-  production reset passed on the 633,871-cell netlist of `make synth` at
-  5dbe996 (`GATES_RUNS=production`). At proof size every RAM is built of
-  flops and the production netlist gets a reset and one register read, so
-  the macro models have seen no traffic. The models return unknown where
-  the Liberty files leave a read undefined (a read of the word being
-  written, the one-port read data after a write). The wrappers' simulation
-  views invert those bits instead, and the two-port wrapper asserts
-  `ReadNotWritten` for the Z file of `hk_chol_chains`, the factor store and
-  the sum store, so every RTL test checks that no user takes such data.
-  The request queue reads the word being pushed on purpose and drops it.
-  `ReadNotWritten` is checked in simulation only, not proved.
+- The gate-level corrector stream fails at the coefficient swap. The
+  `iqc_gates` run on the 244,611-cell proof-size netlist of commit 5dbe996
+  (`make gates`, run `proof_stream`, 9,100 s in Icarus) compared 271,287
+  stream beats equal to the model, up to the swap at cycle 274,049. From
+  the swap on, every corrected beat of every channel is unknown (1,040
+  beats), and so are the corrector's registers read at the next check:
+  `IQC_REJECT0`, `IQC_REJECT1`, bit 0 of `IQC_STATUS`, and `IQC_CIQ`,
+  `IQC_CQQ` and `IQC_DC` of every channel (109 reads). The swap comes at the
+  model's cycle and the control outputs stay known, so what is unknown is
+  the solver's result, down to the DC offsets, which depend only on the
+  window sums. The RTL tests compare the same stream with the model and
+  pass, but Verilator starts every flop from one random value set (seed 1),
+  not from unknown, so a solver or moment register that is read before it
+  is written would not show there. The cause is not found: the run takes
+  2.5 hours to reach the swap, and no run of a smaller netlist or of the RTL
+  in a four-state simulator has been made. Until it is found, corrected
+  output after the first swap is not shown correct at gate level, and a
+  design that powers up with such a register unknown could correct with
+  wrong coefficients. The other gate-level runs pass: the host script on
+  the same netlist (59 of 59 records, 21,545 cycles, also with the present
+  testbench), the production reset on the 631,720-cell netlist of `make
+  synth` at 16deaae, and `spec_macros`, `regfile_macros` and `ctl_unit`.
+  The macro models return unknown where the Liberty files leave a read
+  undefined (a read of the word being written, the one-port read data
+  after a write). The wrappers' simulation views invert those bits
+  instead, and the two-port wrapper asserts `ReadNotWritten` for the Z file
+  of `hk_chol_chains`, the factor store and the sum store, so every RTL
+  test checks that no user takes such data. The request queue reads the
+  word being pushed on purpose and drops it. `ReadNotWritten` is checked in
+  simulation only, not proved.
 - The `make synth` figures are from commit 16deaae. Later commits change
   comments, formatting and assertions in `rtl/`, which synthesis does not
   see, and no logic.
