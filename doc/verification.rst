@@ -784,8 +784,8 @@ Results
 ~~~~~~~
 
 The figures below are from one ``make test`` and ``make coverage`` run of
-the 35 tests of ``dv/tb/tests.list`` on fixed seeds, on a clean clone of
-commit 37bab2c, read with the exclusions of the present
+the 41 simulated tests of ``dv/tb/tests.list`` on fixed seeds, on a clean
+clone of commit 555ebbb, read with the exclusions of the present
 ``dv/coverage/exclusions.tsv``. No test is marked ``known``.
 
 .. list-table::
@@ -801,30 +801,33 @@ commit 37bab2c, read with the exclusions of the present
      - 329 of 329
      - 97 of 97
    * - ``hk_cov``
-     - 381 of 381
+     - 391 of 391
      - 167 of 167
    * - ``hk_cfma``
      - 189 of 189
      - 58 of 58
    * - ``hk_chol``
-     - 417 of 417
+     - 421 of 421
      - 156 of 156
    * - ``hk_spec``
      - 185 of 185
      - 82 of 82
    * - ``hk_sfu``
-     - 439 of 439
+     - 493 of 493
      - 220 of 220
    * - ``hk_iqc``
      - 200 of 200
      - 76 of 76
+   * - ``hk_rsp`` (the row wait checker)
+     - 7 of 7
+     - 4 of 4
    * - shared files (``hk_pkg``, RAM wrappers, ``hk_fp_round``,
        ``hk_rst_sync``)
-     - 105 of 105
+     - 106 of 106
      - 38 of 38
-   * - ``rtl/`` (``hk_rsp`` has no counter)
-     - 2,514 of 2,514 (100 %)
-     - 1,036 of 1,036 (100 %)
+   * - ``rtl/``
+     - 2,590 of 2,590 (100 %)
+     - 1,040 of 1,040 (100 %)
 
 Every one of the 28 cover points of the table was hit. The fewest hits are
 three for ``IqcSolveAtSwap`` and 13 for ``IqcOverrun``.

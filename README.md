@@ -155,7 +155,7 @@ of the cores and a test run takes one.
 | image rejection after correction, 2^16-sample windows | 45 dB | 53.6 to 63.7 dB on 16 channels, 1.528 and 30 degrees and a sweep to 35 degrees | `make test` (`iqc_top`) |
 | lane results against SoftFloat `mulAdd` where one product is zero | all match | 1,000,000 of 1,000,000 | `make test` (`cfma`) |
 | reciprocal and rsqrt correctly rounded | all | 25.3 million results, three full significand sweeps | `make test` (`sfu`) |
-| line and branch coverage over `rtl/`, after exclusions | 90 % each | 100 % of lines (2,514) and of branches (1,036), every unit at 100 %, at commit 37bab2c | `make coverage` |
+| line and branch coverage over `rtl/`, after exclusions | 90 % each | 100 % of lines (2,590) and of branches (1,040), every unit at 100 %, at commit 555ebbb | `make coverage` |
 | cover points of the test plan hit | all | 28 of 28, fewest hits 3 (`IqcSolveAtSwap`) | `make coverage` |
 | whole-top proof at proof size: one record per push, push order, latency bound | proved | unbounded, k-induction depth 8 | `make formal` (`top_order`) |
 | setup slack at 2,500 ps, slow corner, full design at production size | 0 ps or more | 207.4 ps after pre-placement buffering (the covariance update of the `hk_sfu` solver), 398.7 ps before it, 0 of 74,221 endpoints failing, 631,720 cells, at commit 16deaae | `make synth` |
@@ -331,6 +331,13 @@ Each line is a check that is not met or not built, with its reason.
   test checks that no user takes such data. The request queue reads the
   word being pushed on purpose and drops it. `ReadNotWritten` is checked in
   simulation only, not proved.
+- Every test starts the design from one random value set (Verilator seed
+  1), never from unknown values, and coverage counts what a test reaches
+  before its first reset edge. The Cholesky bench reached the solver's
+  exponent alignment arm only so, with the state register at a random code
+  before reset; it now resets before its first clock edge, and a directed
+  solver case with a covariance square above the variance product reaches
+  that arm. The other benches have not been checked for such hits.
 - The `make synth` figures are from commit 16deaae. Later commits change
   comments, formatting and assertions in `rtl/`, which synthesis does not
   see, and no logic.
