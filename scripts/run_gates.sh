@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Gate-level tests in Icarus: run_gates.sh BUILD_DIR [PRODUCTION_NETLIST]
 # GATES_RUNS picks runs out of proof_requests, proof_stream, production,
-# spec_macros, ctl_unit and regfile_macros.
+# spec_macros, ctl_unit, regfile_macros and rtl_stream.
 set -uo pipefail
 root="$(cd "$(dirname "$0")/.." && pwd)"
 build="$(mkdir -p "$1" && cd "$1" && pwd)"
@@ -12,14 +12,15 @@ cd "$root"
 export TMPDIR=/tmp
 passed=0
 failed=0
-runs=" ${GATES_RUNS:-proof_requests proof_stream production spec_macros ctl_unit regfile_macros} "
+runs=" ${GATES_RUNS:-proof_requests proof_stream production spec_macros ctl_unit regfile_macros rtl_stream} "
 for name in $runs; do
   case "$name" in
-    proof_requests | proof_stream | production | spec_macros | ctl_unit | regfile_macros) ;;
+    proof_requests | proof_stream | production | spec_macros | ctl_unit | regfile_macros | rtl_stream) ;;
     *) echo "run_gates: unknown run $name in GATES_RUNS"; echo "0 passed, 1 failed"; exit 1 ;;
   esac
 done
 wanted() { [[ "$runs" == *" $1 "* ]]; }
+netlist_runs="${runs// rtl_stream / }"
 
 fail() {
   echo "RESULT gates_$1 FAIL ($2)"
@@ -92,7 +93,9 @@ netlists=()
 for name in "${!netlist[@]}"; do
   [ -s "${netlist[$name]}" ] && netlists+=("${netlist[$name]}")
 done
-if [ "${#netlists[@]}" = "0" ]; then
+if [ -z "${netlist_runs// /}" ]; then
+  echo "GATES cell models: no netlist run picked"
+elif [ "${#netlists[@]}" = "0" ]; then
   fail cells "no netlist to take the cells from"
 elif ! python3 scripts/gen_cell_models.py --liberty "${liberty[@]}" --netlist "${netlists[@]}" \
     --models "$models" --bench "$work/cells/check.v" >"$work/cells/gen.log" 2>&1; then
@@ -167,11 +170,13 @@ simulate() {
 
 # The whole directed host script and the whole corrector stream iqc_gates,
 # unless GATES_RECORDS or GATES_STREAM_CYCLES cut them short.
-if wanted proof_stream; then
+if wanted proof_stream || wanted rtl_stream; then
   if ! python3 dv/gates/gen_gates_stream.py --out "$build/vectors/gates" >"$work/stream.log" 2>&1; then
     cat "$work/stream.log"
     fail stream_vectors "corrector stream generation failed"
   fi
+fi
+if wanted proof_stream; then
   simulate proof_stream proof +stream_dir="$build/vectors/gates" +stream=iqc_gates \
     +checkpoints=0 +stream_cycles="${GATES_STREAM_CYCLES:-0}" +watchdog=2000000
 fi
@@ -192,10 +197,49 @@ if wanted regfile_macros; then
 fi
 wait
 
+# RTL REFERENCE
+# rtl_stream runs the stream of proof_stream on the RTL in Verilator from
+# all-zero, all-one and three random initial states, which tells a
+# dependence on the power-up state from the pessimism of unknown values in
+# the gate-level run.
+if wanted rtl_stream; then
+  dir="$work/rtl_stream"
+  mkdir -p "$dir"
+  if nice -n 10 verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -j 2 -O2 \
+      --x-assign unique --x-initial unique -DHK_PROOF_SIZE -f rtl/hk_rsp.f dv/gates/tb_gates.sv \
+      --top-module tb_gates -Mdir "$dir/obj" >"$dir/build.log" 2>&1; then
+    good=0
+    for init in "0 1" "1 1" "2 1" "2 2" "2 3"; do
+      read -r fill seed <<<"$init"
+      log="$dir/fill${fill}_seed${seed}.log"
+      nice -n 10 "$dir/obj/Vtb_gates" +verilator+rand+reset+"$fill" +verilator+seed+"$seed" \
+        +stream_dir="$build/vectors/gates" +stream=iqc_gates +checkpoints=0 +stream_cycles=0 \
+        +watchdog=2000000 >"$log" 2>&1
+      if [ $? = 0 ] && grep -q "^GATES stream" "$log" &&
+        [ "$(grep -E '^TEST (PASSED|FAILED)$' "$log" | tail -n 1)" = "TEST PASSED" ]; then
+        good=$((good + 1))
+      else
+        tail -n 5 "$log"
+      fi
+    done
+    echo "GATES rtl_stream: $good of 5 initial states passed"
+    if [ "$good" = 5 ]; then
+      echo "RESULT gates_rtl_stream PASS"
+      passed=$((passed + 1))
+    else
+      fail rtl_stream "$((5 - good)) initial states failed, logs in $dir"
+    fi
+  else
+    tail -n 20 "$dir/build.log"
+    fail rtl_stream "Verilator build failed"
+  fi
+fi
+
 # RESULTS
 # A run passes when it ends with TEST PASSED and prints every GATES line
 # that its plusargs call for.
 for name in $runs; do
+  [ "$name" = rtl_stream ] && continue
   log="$work/$name.log"
   if [ ! -f "${run_build[$name]:-}" ]; then
     fail "$name" "no build of ${run_build[$name]:-the $name netlist}"

@@ -1381,6 +1381,12 @@ module tb_gates;
     last_checkpoint = last_checkpoint - 1;
     if (!$value$plusargs("idle=%d", idle_cycles)) idle_cycles = 32;
 
+`ifdef VERILATOR
+    // two states only, so the reference run on the RTL gets a falling reset
+    // edge ahead of the first clock edge
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+`endif
     #(HALF_PERIOD / 2);
     rst_n = 1'b0;
     reset_fall_cycle = cycle;
