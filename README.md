@@ -130,8 +130,11 @@ of the cores and a test run takes one.
   place of its neighbours. Each has a reset in mid-work.
   `GATES_STREAM_CYCLES=N` and `GATES_RECORDS=N` cut the two proof-size runs
   short, and `GATES_RUNS` picks some of the runs `proof_requests`,
-  `proof_stream`, `production`, `spec_macros`, `regfile_macros` and
-  `ctl_unit` (a synthesis is skipped when no run needs its netlist).
+  `proof_stream`, `production`, `spec_macros`, `regfile_macros`,
+  `ctl_unit` and `rtl_stream` (a synthesis is skipped when no run needs
+  its netlist). `rtl_stream` runs the stream of `proof_stream` on the RTL
+  in Verilator from all-zero, all-one and three random initial states, as
+  a reference for the gate-level run.
 - `iqc_gates` is written by `dv/gates/gen_gates_stream.py` from the
   corrector model. It reaches the first coefficient swap as early as the
   corrector allows: one 2^14-frame window of all 16 channels from the
@@ -312,14 +315,16 @@ Each line is a check that is not met or not built, with its reason.
   model's cycle and the control outputs stay known, so what is unknown is
   the solver's result, down to the DC offsets, which depend only on the
   window sums. The RTL tests compare the same stream with the model and
-  pass, but Verilator starts every flop from one random value set (seed 1),
-  not from unknown, so a solver or moment register that is read before it
-  is written would not show there. The cause is not found: the run takes
-  2.5 hours to reach the swap, and no run of a smaller netlist or of the RTL
-  in a four-state simulator has been made. Until it is found, corrected
-  output after the first swap is not shown correct at gate level, and a
-  design that powers up with such a register unknown could correct with
-  wrong coefficients. The other gate-level runs pass: the host script on
+  pass, and the same testbench and stream on the RTL in Verilator (run
+  `rtl_stream` of `make gates`) pass from all-zero, all-one and three
+  random initial states, every beat and register equal to the model. So
+  the result does not look like a dependence on the power-up state but
+  like the pessimism of unknown values in a four-state gate simulation,
+  such as an unknown select between two equal values. That is not shown:
+  the cause is not found, because the gate-level run takes 2.5 hours to
+  reach the swap, and no smaller netlist or four-state RTL run has been
+  made. Until it is found, corrected output after the first swap is not
+  shown correct at gate level. The other gate-level runs pass: the host script on
   the same netlist (59 of 59 records, 21,545 cycles, also with the present
   testbench), the production reset on the 631,720-cell netlist of `make
   synth` at 16deaae, and `spec_macros`, `regfile_macros` and `ctl_unit`.
