@@ -446,6 +446,11 @@ in reset where the specification says so. A run passes when it ends with
        angles 0 to 63, every lane operand, denominator, release and
        steering read and its cycle
      - the four ``fakeregfile_128x64`` z files
+   * - ``rtl_stream``
+     - none, the RTL at proof size in Verilator
+     - the stream of ``proof_stream`` from all-zero, all-one and three
+       random initial states
+     - none
 
 ``spec_macros`` writes all 2,048 steering words with the bench's own data
 and reads every address of every bank through the steering port and 512
@@ -561,6 +566,15 @@ and 784 in the cycle after one. A copy of ``fakeregfile_128x64`` that reads
 the word next to the addressed one (address bit 0 inverted) fails the run
 from the first update that reads a z value, with 249,996 lane operations
 different.
+
+The whole-top runs at commit 5dbe996 and the reference run gave these
+results. ``proof_requests`` passed, 59 of 59 records over 21,545 cycles,
+also with the present bench. ``proof_stream`` failed after 9,100 s: its
+271,287 beats up to the coefficient swap at cycle 274,049 equalled the
+model, and every beat after the swap and 109 of the 171 corrector register
+reads were unknown. ``production`` passed on the ``make synth`` netlist of
+commit 16deaae. ``rtl_stream`` passed from all five initial states. The
+cause of the unknown values after the swap is not found.
 
 Coverage
 --------
