@@ -166,8 +166,8 @@ of the cores and a test run takes one.
 | corrector stream and registers bit-exact through a coefficient swap, proof-size netlist in Icarus from unknown state | all | not met: 271,287 beats equal up to the swap, then all 1,040 beats and 109 of 171 register reads unknown, 275,128 cycles, netlist of commit 5dbe996 | `make gates` (`proof_stream`) |
 | memory macros and units at gate level from unknown state | all equal to the model | `hk_spec` 17,178 checks through all eight `fakeram7_256x32`, `hk_chol_subst` 253,452 of 253,452 lane operations through four `fakeregfile_128x64`, `hk_ctl` 87 of 87 records, 0 errors | `make gates` (`spec_macros`, `regfile_macros`, `ctl_unit`) |
 | control outputs known after reset from unknown state, proof-size and production netlists | known | from `rst_n` falling, before the first clock edge, on every later cycle of each run (276,142 cycles in the stream run), proof-size netlist of commit 5dbe996, production netlist of 16deaae | `make gates` |
-| time of `make lint elab test`, clean clone, 8 cores | 10 minutes | 17.7 minutes, with the pip installs and the vectors, before the top-level tests shared their builds; at commit 37bab2c the tests with the vectors took 13.6 minutes (815 s) with two unit layouts on 6 of the cores alongside (not timed on a quiet machine) | `.ci/run` |
-| time of the whole CI command, clean clone, 8 cores | 30 minutes | 24.2 minutes (1,449 s) at commit 37bab2c, with two unit layouts on 6 of the cores and a gate-level simulation alongside; 27.2 minutes on a quiet machine before the top-level tests shared their builds | `.ci/run` |
+| time of `make lint elab test`, clean clone, 8 cores | 10 minutes | 17.7 minutes, with the pip installs and the vectors, before the top-level tests shared their builds; at commit 36e7d7c the 42 tests with the vectors took 12.9 minutes (776 s) with one unit layout on 3 of the cores alongside (not timed on a quiet machine) | `.ci/run` |
+| time of the whole CI command, clean clone, 8 cores | 30 minutes | 21.6 minutes (1,295 s) at commit 36e7d7c, with one unit layout on 3 of the cores alongside; 27.2 minutes on a quiet machine before the top-level tests shared their builds | `.ci/run` |
 
 The precision study uses a loading factor of 0.01. With less loading the
 bit-exact model still meets 95 %, with 499 of 500 hits and a worst power
