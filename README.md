@@ -285,7 +285,12 @@ Each line is a check that is not met or not built, with its reason.
   of the macros need up to 110 ps of hold delay each, and 2,048 flops of the
   chain rings, which shift from flop to flop, need a hold buffer each. The
   repair leaves the worst macro address pin unrepaired. A next run would
-  give each macro clock pin its own clock buffer. SNAP_PLACEHOLDER A unit
+  give each macro clock pin its own clock buffer. `hk_snap` at production
+  size (51,121 cells), in its first run, at 16deaae, had no setup or hold
+  violation after global routing (24.2 ps worst setup slack, estimated),
+  and was in the second optimization iteration of detailed routing with
+  4,515 violations left and 16 GB in use, 90 minutes after that step
+  began, when these figures were written. A unit
   layout takes 44 to 150 minutes and 7 to 12 GB here, so this machine runs
   two at a time.
 - `HK_LAYOUT_CHANNELS` (2 to 16, checked at elaboration) sets the channel
