@@ -319,8 +319,8 @@ Each line is a check that is not met or not built, with its reason.
   `IQC_CQQ` and `IQC_DC` of every channel (109 reads). The swap comes at the
   model's cycle and the control outputs stay known, so what is unknown is
   the solver's result, down to the DC offsets, which depend only on the
-  window sums. The RTL tests compare the same stream with the model and
-  pass, and the same testbench and stream on the RTL in Verilator (run
+  window sums. The RTL tests of the corrector pass, and the same testbench
+  and stream on the RTL in Verilator (run
   `rtl_stream` of `make gates`) pass from all-zero, all-one and three
   random initial states, every beat and register equal to the model. So
   the result does not look like a dependence on the power-up state but
@@ -349,8 +349,22 @@ Each line is a check that is not met or not built, with its reason.
   solver case with a covariance square above the variance product reaches
   that arm. The other benches have not been checked for such hits.
 - The `make synth` figures are from commit 16deaae. Later commits change
-  comments, formatting and assertions in `rtl/`, which synthesis does not
-  see, and no logic.
+  comments, formatting, local names, assertions and their ports, the form
+  of two casts in `hk_pkg` and of the generate blocks of the RAM wrappers,
+  and mean no change of logic. Every test passes on them, but the design
+  has not been synthesized again since.
+- Fewer comments in `rtl/` are bare labels than the three quarters that the
+  house style asks for. The rest explain hazards, schedules, unusual values
+  and timing choices.
+- A reading of `rtl/` for timing, not a timing run, names paths that only
+  the full design would time, since the units are laid out alone and some
+  at a reduced size: the covariance start, through an increment and a
+  compare, drives the read address of all eight banks of `hk_cov`; the
+  factor store read address of `hk_chol_factor` leaves the unit without a
+  register into the bank reads of `hk_cov`; the window shift enable of
+  `hk_cov` drives 3,072 flops of `hk_snap_rows`; the coefficient set of
+  `hk_iqc` is chosen before its 16-way channel lookup. `make synth` meets
+  setup on all of them before placement.
 - `make synth` times data pins before placement with ideal clocks and wire
   load models, so its slack does not include placement, wires or the clock
   tree, and hold is not checked there (ideal clocks show up to 49 ps of hold
