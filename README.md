@@ -390,7 +390,8 @@ Each line is a check that is not met or not built, with its reason.
   loaded machine), and the vectors are
   made two generators at a time beside the builds. The command has not been
   timed on a quiet machine since, and it cannot reach ten minutes as long
-  as `iqc_top_w18` runs alone for 553 s after the production-size build: its
+  as `iqc_top_w18` runs alone for 553 to 580 s (580 s at 36e7d7c) after
+  the production-size build: its
   2^18-frame window is 4,194,304 of its 4,242,376 cycles and cannot be
   split. A profile of that run gives about 30 % of its time to the idle
   lanes of `hk_cfma`, 31 % to assertion evaluation and 7 % to the
