@@ -136,7 +136,9 @@ While the internal reset is asserted (from ``rst_ni`` low until two clock
 edges after it rises) every valid output, ``pready_o``, ``rready_o``,
 ``bready_o`` and ``irq_o`` are low, so no port accepts or starts a transfer.
 ADC samples are ignored. Reset abandons transactions in flight, so the AXI
-subordinate must be reset with the block.
+subordinate must be reset with the block. Payload outputs (``araddr``,
+``awaddr``, ``wdata``, ``tdata``, ``tuser``) are undefined after reset until
+the first transfer of their channel.
 
 Registers
 ---------
@@ -153,7 +155,9 @@ they were in that cycle, the push rules and table refusals see the state of
 that cycle, and a write takes effect in the next cycle, the first cycle of
 the access phase. The rules below that speak of one cycle mean these cycles.
 An access phase whose setup phase fell in reset is decided in its first
-cycle and takes one wait state. Bits outside a register's fields read as
+cycle and takes one wait state. So is a transfer whose access phase runs
+through a reset: it is decided again in the first cycle after reset, against
+the reset state of the registers. Bits outside a register's fields read as
 zero and ignore writes.
 
 .. list-table::
