@@ -469,7 +469,9 @@ merges the files of the tests that passed with ``verilator_coverage
 missed points to ``build/coverage/missed.txt``, and prints lines and
 branches per unit and for the whole of ``rtl/``. A test whose data is
 missing, or older than a file of its file list, its options, the vector
-files or ``scripts/run_test.sh``, is run again first. The data of a failing test is left out, and a failing test that
+files or ``scripts/run_test.sh``, is run again first. A line of a test's
+file or of the merged file that is neither a comment nor a coverage point
+fails the target. The data of a failing test is left out, and a failing test that
 ``dv/tb/tests.list`` does not mark ``known`` fails the target. Only points in
 ``rtl/`` count. The target is 90 % of lines and 90 %
 of branches over ``rtl/``, and the target fails when either is below.

@@ -50,14 +50,21 @@ def tests(build):
     return found
 
 
-def read_points(path):
-    """Points of a coverage file as dictionaries, with the count under 'count'."""
+def read_points(path, failures):
+    """Points of a coverage file as dictionaries, with the count under 'count'.
+
+    Verilator writes a comment line, then one line C '<\\1key\\2value...>' COUNT
+    per point, with every unprintable character of a value quoted as %XX. Any
+    other line fails the run, because verilator_coverage would skip or misread
+    it."""
     points = []
-    for line in path.read_text(errors="replace").splitlines():
-        match = re.match(r"C '(.*)' (\d+)$", line)
+    for number, line in enumerate(path.read_text(errors="replace").split("\n"), 1):
+        match = re.fullmatch(r"C '((?:\x01[^\x01\x02]+\x02[^\x01\x02]*)+)' (\d+)", line)
         if match:
             points.append(dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:]))
             points[-1]["count"] = int(match.group(2))
+        elif line and not line.startswith("#"):
+            failures.append(f"{path}:{number} is no coverage point: {line[:80]!r}")
     return points
 
 
@@ -143,6 +150,7 @@ def main():
             failures.append(f"test {name} left no current coverage data")
         else:
             inputs.append(str(test["data"]))
+            read_points(test["data"], failures)
     merged = out / "merged.dat"
     merged.write_text("")
     if inputs:
@@ -155,7 +163,7 @@ def main():
     # LINES AND BRANCHES OF rtl/
     code = {}
     covers = defaultdict(lambda: {"count": 0, "where": set()})
-    for point in read_points(merged):
+    for point in read_points(merged, failures):
         file = point.get("f", "")
         if point.get("t") in ("user", "covergroup"):
             if point["t"] == "covergroup":
