@@ -193,8 +193,10 @@ cycle watchdog and ends with ``TEST PASSED`` only when every check passed.
 exit and no failure line anywhere in its log (``TEST FAILED``, ``ERROR``,
 a Verilator error or a failed assertion), and stops a run still going after
 ``TEST_TIMEOUT`` seconds (an hour by default) as failed. A test marked
-``known`` in the list that passes fails too, so that the known issues stay
-true.
+``known`` in the list counts as known only when its log shows a failing
+check, a failed assertion or the watchdog, as a killed mutant does, and a
+build error, a crash or a time-out fails it. A known test that passes fails
+too, so that the known issues stay true.
 The top-level benches hold the required figures as constants of their own
 (4,600 cycles of latency, a request every 4,800 cycles with a 64-cycle
 memory and four reads outstanding, a 32-entry queue and 500 trials) and
@@ -1139,8 +1141,12 @@ that the covers can be reached, not their earliest step.
        900 s limit, and the task is marked known.
      - 140, and 420 from step 360
 
-A task with a line ``# known: REASON`` counts as known when it fails, and
-fails the run once it passes, so that the README's known issues stay true.
+A task with a line ``# known: REASON`` counts as known only when the solver
+ran without a tool error and stopped at the time limit, or returned FAIL for
+unreached covers alone, and when the log shows every cover that a line
+``# reaches: NAME ...`` of its file names. It fails the run once it passes,
+so that the README's known issues stay true. ``top_order_deep_cover`` must
+reach ``CoverTwoRowsInFlight`` and ``CoverLastDenominator`` in this way.
 
 RAM port rules
 ~~~~~~~~~~~~~~

@@ -8,7 +8,8 @@ export build limit="${FORMAL_TIMEOUT:-900}"
 proofs=$(basename -s .sby dv/formal/*.sby)
 
 printf '%s\n' $proofs | xargs -P "${FORMAL_JOBS:-8}" -I{} \
-  sh -c 'rm -rf "$build/$1"; timeout "$limit" sby "dv/formal/$1.sby" -d "$build/$1" >"$build/$1.log" 2>&1' _ {}
+  sh -c 'rm -rf "$build/$1" "$build/$1.rc"; timeout "$limit" sby "dv/formal/$1.sby" -d "$build/$1" >"$build/$1.log" 2>&1
+    echo $? >"$build/$1.rc"' _ {}
 
 # A proof passes only on the status PASS that sby writes. A bounded proof
 # passes only at or past the depth that its file states it needs, in a
@@ -20,12 +21,14 @@ failed=0
 known=0
 for name in $proofs; do
   file="dv/formal/$name.sby"
+  log="$build/$name.log"
   status=$(awk '{print $1; exit}' "$build/$name/status" 2>/dev/null)
+  [ "$(cat "$build/$name.rc" 2>/dev/null)" = 124 ] && status="TIMEOUT"
   mode=$(awk '$1 == "mode" {print $2}' "$file")
   depth=$(awk '$1 == "depth" {print $2}' "$file")
   required=$(awk '$1 == "#" && $2 == "required" && $3 == "depth" {print $4}' "$file")
   skip=$(awk '$1 == "skip" {print $2}' "$file")
-  reached=$(grep -o 'Reached cover statement in step [0-9]*' "$build/$name.log" 2>/dev/null |
+  reached=$(grep -o 'Reached cover statement in step [0-9]*' "$log" 2>/dev/null |
     awk '{print $NF}' | sort -n)
   covers=""
   if [ "$mode" = "cover" ]; then
@@ -41,15 +44,34 @@ for name in $proofs; do
     status="mode ${mode:-none}"
   fi
   # A task with a "# known: REASON" line is a failure that the README's
-  # known issues list, and it fails the run once it passes.
+  # known issues list. It counts as known only when the solver ran without a
+  # tool error, stopped at the time limit or returned FAIL for unreached
+  # covers alone, and reached every cover that a "# reaches: NAME..." line
+  # names. It fails the run once it passes.
   reason=$(sed -n 's/^# known: //p' "$file")
+  reaches=$(sed -n 's/^# reaches: //p' "$file")
+  cause=""
+  for cover in $reaches; do
+    grep -q -E "Reached cover statement in step [0-9]+ at [^ ]+: ${cover}\$" "$log" ||
+      cause+=", ${cover} not reached"
+  done
+  grep -q 'engine_[0-9]*: starting process' "$log" && ! grep -q ERROR "$log" || cause+=", tool error"
+  if [ "$status" = FAIL ] && { ! grep -q 'summary: unreached cover statements:' "$log" ||
+    grep -q 'Assert failed' "$log"; }; then
+    cause+=", a property failed"
+  elif [ "$status" != FAIL ] && [ "$status" != TIMEOUT ]; then
+    cause+=", sby ${status:-ERROR}"
+  fi
   verdict=PASS
-  [ "$status" = "PASS" ] || verdict="FAIL (sby ${status:-ERROR}, log $build/$name.log)"
+  [ "$status" = "PASS" ] || verdict="FAIL (sby ${status:-ERROR}, log $log)"
   if [ -n "$reason" ] && [ "$verdict" = "PASS" ]; then
     verdict="FAIL (passes, remove its known mark and its line in the README)"
     failed=$((failed + 1))
+  elif [ -n "$reason" ] && [ -n "$cause" ]; then
+    verdict="FAIL (not the known failure${cause}, log $log)"
+    failed=$((failed + 1))
   elif [ -n "$reason" ]; then
-    verdict="KNOWN ${verdict} (${reason})"
+    verdict="KNOWN ${verdict} (${reason}${reaches:+, reached $reaches})"
     known=$((known + 1))
   elif [ "$verdict" = "PASS" ]; then
     passed=$((passed + 1))
@@ -58,12 +80,12 @@ for name in $proofs; do
   fi
   echo "$verdict $name, mode $mode${depth:+, depth $depth}${skip:+, covers checked from step $skip}:" \
     "$(grep -o -E \
-      'summary: (Elapsed clock time.*|engine_.* returned .*|successful proof.*)' "$build/$name.log" |
+      'summary: (Elapsed clock time.*|engine_.* returned .*|successful proof.*)' "$log" |
       cut -c10- | paste -sd ';')$covers"
   if [ "$mode" = "cover" ] && [ "$status" != "PASS" ]; then
     awk '/summary: unreached cover statements:/ { listing = 1; print "  unreached:"; next }
       listing && /summary:   / { sub(/.*summary:   /, "    "); print; next }
-      { listing = 0 }' "$build/$name.log"
+      { listing = 0 }' "$log"
   fi
 done
 echo "${passed} passed, ${failed} failed, ${known} known"

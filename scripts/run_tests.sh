@@ -32,7 +32,7 @@ builds=""
 position=0
 while read -r name mark; do
   position=$((position + 1))
-  rm -f "${results}/${name}.rc"
+  rm -f "${results}/${name}.rc" "${build}/tb_${name}/run.log"
   file="$(STEP=list scripts/run_test.sh "$name" "$build" | tail -n 1)"
   target="$(basename "$file" .f)"
   seconds="$(cat "${build}/tb_${name}/run.seconds" 2>/dev/null || echo $((100000 - position)))"
@@ -58,6 +58,11 @@ rm -f "${results}/vectors.done"
 make -f "${results}/tests.mk" -j "${CORES:-$(nproc)}" -k -O --no-print-directory
 
 # COUNT
+# A test marked known counts as known only when its log shows a failing
+# check, an assertion or the watchdog, as a kill of scripts/mutants.py does,
+# or a failing assertion of the model's own tests. A build error, a crash or
+# a time-out fails it.
+kill='^TEST FAILED|[Aa]ssertion (\S+ )?failed|watchdog|^FAIL test_\w+ AssertionError'
 passed=0
 failed=0
 known=0
@@ -72,11 +77,13 @@ while read -r name mark; do
     echo "KNOWN ISSUE ${name} passes, remove its known mark and its line in the README"
   elif [ "$rc" = "0" ]; then
     passed=$((passed + 1))
-  elif [ "${mark:-}" = "known" ]; then
+  elif [ "${mark:-}" = "known" ] && grep -q -E "$kill" "${build}/tb_${name}/run.log" 2>/dev/null &&
+    [ "$(cat "${build}/tb_${name}/run.seconds" 2>/dev/null)" -lt "${TEST_TIMEOUT:-3600}" ]; then
     known=$((known + 1))
     echo "KNOWN ISSUE ${name} fails, listed in the README"
   else
     failed=$((failed + 1))
+    [ "${mark:-}" = "known" ] && echo "KNOWN ISSUE ${name} fails without a failing check, see its log"
   fi
 done <<<"$list"
 echo "known failing tests: ${known}"

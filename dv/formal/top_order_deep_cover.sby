@@ -2,6 +2,7 @@
 mode cover
 depth 420
 # known: the record covers are not reached within the time-out
+# reaches: CoverTwoRowsInFlight CoverLastDenominator
 # Every cover here can be reached at step 360 or later, so the steps before
 # it are only unrolled and not checked, which keeps the run to minutes.
 skip 360
