@@ -90,8 +90,8 @@ Layout
 Unit by unit
 ~~~~~~~~~~~~
 
-The full design is far past the 40,000 cells up to which the flow lays out a
-block whole, so ``make pnr`` (``syn/run_pnr.sh``) lays out each unit as a
+The full design is far past the 40,000 cells above which a release lays out
+unit by unit, so ``make pnr`` (``syn/run_pnr.sh``) lays out each unit as a
 design of its own, from the same configuration and SDC with ``DESIGN_NAME``
 set to the unit. A unit past about 50,000 cells is laid out at a reduced
 size, set by defines of ``hk_pkg`` for that run only (``HK_LAYOUT_LANES``,
@@ -276,12 +276,13 @@ any of these:
 
 It prints one row per design with its defines, cells, core area, the eight
 slacks, routed nets, DRC count, wall time and the commit that
-``syn/run_pnr.sh`` writes beside the reports, marked when ``rtl/`` or the
-configuration, SDC, corner script or port clock script had local
-changes. ``make pnr`` ends with ``LAYOUT MET for every design`` or ``LAYOUT FAILED``.
+``syn/run_pnr.sh`` writes beside the reports. A layout made with local
+changes in ``rtl/`` or in the configuration, SDC, corner script or port
+clock script is printed as not finished and fails the check. ``make pnr`` ends with ``LAYOUT MET for every design`` or ``LAYOUT FAILED``.
 
-A unit layout takes 44 to 150 minutes and 7 to 12 GB of memory on 3 or 4
-cores (``NUM_CORES``, 4 by default).
+A unit layout that finished took 44 to 150 minutes and 7 to 12 GB of memory
+on 3 or 4 cores (``NUM_CORES``, 4 by default) of our 8-core, 23 GB build
+machine. ``hk_snap`` needs about 16 GB and more than three hours.
 
 Gate-level simulation
 ---------------------

@@ -142,6 +142,11 @@ bit-exactly on one window of 2^16 samples and applied to the next. The worst
 tone-to-image ratio after correction is 54.3 dB over all channels (about 9
 dB before), against the 45 dB target. At 2^14 samples it is 48.8 dB.
 
+These figures are of ``dv/model/image_rejection.py`` (seed 7, tones at known
+bins). The acceptance figure is measured by ``iqc_top`` on the stream that
+the block writes, with the tones found in its spectrum, and is given in the
+README.
+
 Interpretations
 ---------------
 
@@ -205,10 +210,16 @@ they check the package of the design against these, so that the design's
 own parameters cannot ease a target. The terms of the bound that the
 specification names but does not give a figure for (calibration,
 forward-backward, column, special-function, spectrum and write cycles) are
-taken from the package by name.
+taken from the package by name, and so are the lane drains after the last
+covariance and substitution issue. The benches check only that each drain is
+at least the six lane stages.
 Unit testbenches take their expected values from small exact references
 beside them (``dv/tb/gen_*_vectors.py``), which were written from the
-specification and cross-checked against the model. The top-level programs
+specification. The generators of ``cov`` and ``chol`` stop when the model
+disagrees with a case. The lane reference is checked against SoftFloat
+``mulAdd`` where one product is zero, and the ``sfu`` reference against an
+exact rational evaluation of a sample of its sweeps. The ``snap`` and
+``spec`` references are not compared with the model. The top-level programs
 use the model's files.
 
 .. list-table::
@@ -450,7 +461,8 @@ matched the model through the swap (41,123 checks, no error). A second run
 with other random values in those flops, and with every data register of the
 solver also two-state, passed as well. In the first run the solver's data
 registers started unknown and both solutions were still known, so we found
-no unknown of theirs that reaches a result in this stream.
+no unknown of theirs that reaches a result in this stream. The probe module
+is not kept in the repository.
 
 Commit 03fbe9b adds the parameter ``RESET_READ_DATA`` to ``hk_ram_1r1w`` and
 sets it in ``hk_iqc_moments``, so reset clears the read register and the
@@ -697,7 +709,11 @@ Results
 The figures below are from one ``.ci/run`` on a clean clone of commit
 d4eb729 (``make test`` and ``make coverage`` of the 48 tests of
 ``dv/tb/tests.list`` on fixed seeds), read with the exclusions of
-``dv/coverage/exclusions.tsv``. No test is marked ``known``.
+``dv/coverage/exclusions.tsv``. No test is marked ``known``. The RTL and the
+exclusions are the same at commit 54cea62, whose ``.ci/run`` gave the line
+and branch totals and the fewest hits that the README gives. The benches
+changed between the two commits, and this table has not been read again
+from the later run.
 
 .. list-table::
    :header-rows: 1
@@ -756,8 +772,10 @@ on an unmodified copy, and stops when one fails. It then applies every row
 to a copy and runs its test. A row counts as killed only when its test
 built, ran and logged a failing check, a failed assertion or the bench's
 cycle watchdog. A build error, a wall-clock time-out or a failure without
-such a line is reported as not killed and fails the run. Rows that do not build, or whose line is gone from the RTL, are
-moved to ``removed.tsv`` with the reason, and later draws only add rows. A surviving row is either proved equivalent
+such a line is reported as not killed and fails the run. ``make mutants``
+also fails on a row that does not build or whose line is gone from the RTL.
+We then move that row by hand to ``removed.tsv`` with the reason, and later
+draws only add rows. A surviving row is either proved equivalent
 with eqy (``equivalent.tsv``) or waived with its reason (``waivers.tsv``, at
 most two).
 
@@ -931,7 +949,8 @@ the unit's free inputs. One proof, ``top_order``, takes the whole of
 inputs only. It holds the ghost logic, the properties and the inductive
 strengthening, and the same module is bound into the testbenches (see Proof
 properties in simulation below). Yosys reads the sources with
-``read_slang -DHK_FORMAL -DHK_PROOF_SIZE``, so the units' one-expression
+``read_slang -DHK_FORMAL -DHK_PROOF_SIZE``, or without the size define for
+``chol_production``, so the units' one-expression
 ``HK_PROVE`` lines are proved together with the property modules, while
 ``HK_ASSERT`` stays with simulation. ``make formal`` runs ``scripts/run_formal.sh``, which starts as many
 proofs at once as there are cores (``FORMAL_JOBS``, work folders in the build folder), prints one line
@@ -1072,8 +1091,11 @@ must follow when the registers are renamed.
      - 85 s
 
 The times are wall-clock seconds of one ``make formal`` run at commit
-b517a8d, with eight of the ten proofs in parallel on eight cores shared with
-other jobs (load average about 11), 3 minutes 11 seconds in all. The time of
+b517a8d, with eight of the ten proofs of that commit in parallel on eight
+cores shared with other jobs (load average about 11), 3 minutes 11 seconds
+in all. They have not been measured since, so they predate the RAM port
+rules in ``iqc_swap``, ``chol_timing`` and ``top_order`` and the cover
+tasks. The time of
 ``chol_production`` is of a ``scripts/run_formal.sh`` run of the four proofs
 that read the RAM port rules, on one core at a load average of about 15.
 
@@ -1442,6 +1464,9 @@ with an assertion error.
    * - ``fv_chol_check``
      - ``chol``, ``chol_proof``, ``chol_sub8``, top-level tests
      - as proved
+   * - ``fv_chol_ram_check``
+     - ``chol``, ``chol_proof``, ``chol_sub8``, top-level tests
+     - as proved
    * - ``fv_snap_check``
      - ``snap``, ``snap_proof``, top-level tests
      - as proved. The unit testbench binds it with ``CHECK_DONE_AFTER_TAKE``
@@ -1617,7 +1642,8 @@ Not proved
   ``hk_chol`` and not at the 8-element size of its layout, and that of the
   corrector's sum store at 16 channels and not at two.
 * The six strengthening assertions of ``fv_chol_ram_check.sv`` are proved,
-  and not run in simulation.
+  and they also run in simulation in ``chol``, ``chol_proof``, ``chol_sub8``
+  and the top-level tests.
 * The whole-top proof runs at the proof size only, with the corrector and
   the arithmetic cut as listed under Whole-top proof. Its time bounds hold
   under the conditions listed there, and a reset in mid-operation is not

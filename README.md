@@ -71,24 +71,25 @@ into Capon angle spectra with bit-reproducible covariance.
 ## Running
 
 The checks need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with
-eqy, and Python 3 with NumPy and `softfloatpy`. `make synth`, `make gates`
-and `make pnr` also need the OpenROAD flow in `FLOW_HOME` and Icarus Verilog
-13. The test command, which CI runs, is
+eqy and the Yices SMT solver, and Python 3 with NumPy and `softfloatpy`.
+`make synth`, `make gates` and `make pnr` also need the OpenROAD flow in
+`FLOW_HOME` and Icarus Verilog 13. The test command, which CI runs, is
 
 ```
 make lint elab test coverage formal mutants
 ```
 
-`CORES` (all cores by default) sets the jobs with which GNU make runs the
-builds, tests, proofs and mutants. `THREADS` (2) sets the threads of each
-build's translation and how many vector generators run at once, and each
-generator starts one process per core of the machine.
+`CORES` (all cores by default) sets how many builds, tests and proofs run
+at once, and `make mutants` runs `CORES / THREADS` mutants at once.
+`THREADS` (2) sets the threads of each build's translation and how many
+vector generators run at once. The model's generator and those of `sfu` and
+`cfma` each start one process per core of the machine.
 
 - `make lint` runs Verilator `-Wall` and slang on the production and proof-size builds and Verilator on every layout design, and checks the register header (Verilator's waivers in `rtl/lint_waivers.vlt`, slang's two in the Makefile).
 - `make elab` reads the design into Yosys and fails on a latch, a combinational loop, or an undriven or multiply driven net.
-- `make test` writes the vector files from the model and runs every test of `dv/tb/tests.list` from random initial state with assertions on, ending with `N passed, N failed`.
+- `make test` writes the vector files from the model and the unit references, and runs every test of `dv/tb/tests.list` from random initial state with assertions on, ending with `N passed, N failed`.
 - `make coverage` merges the coverage of the passing tests and fails below 90 % of lines or branches, or on a cover point without hits that no known issue below names (exclusions in `dv/coverage/exclusions.tsv`).
-- `make formal` runs the SymbiYosys proofs and cover tasks of `dv/formal/` at the proof size.
+- `make formal` runs the SymbiYosys proofs and cover tasks of `dv/formal/` at the proof size, except `chol_production`, which proves the Z file port rules of `hk_chol` at production size.
 - `make mutants` runs the mutant table of `dv/mutants/` against its tests, and the equivalence proof of its survivor.
 - `make model` runs the 500-trial precision study of the bit-exact model.
 - `make synth` synthesizes the production-size design with the OpenROAD flow and times it at the slow corner.
@@ -119,7 +120,7 @@ targets.
 | netlists in Icarus from unknown state, records, stream beats and registers against the model | all | `two_stream`, `proof_requests`, `spec_macros`, `ctl_unit` and `regfile_macros` pass with no error (two-channel corrector stream through its first swap and 64 frames, 41,123 checks). `proof_stream` (16 channels) not run to the end (see Known issues). `production` passes on the `make synth` netlist of 7bf41c1 (reset and a register read, 4 checks) | 16f76ec, `production` 7bf41c1 | `make gates` |
 | control outputs known from the first clock edge in reset, at gate level | known | known on every edge of the six runs above | 16f76ec, `production` 7bf41c1 | `make gates` |
 | layouts routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | every design | not met, see Layout per unit | per design | `make pnr` |
-| time of `make lint elab test`, clean clone, 8 cores | 10 minutes | `make test` with the vectors 12.9 minutes (776 s), with one unit layout on 3 of the cores alongside, lint and elaboration not timed alone | 36e7d7c | `make test` |
+| time of `make lint elab test`, clean clone, 8 cores | 10 minutes | `make test` with the vectors 12.9 minutes (776 s) for the 42 tests of the list at 36e7d7c, with one unit layout on 3 of the cores alongside, lint and elaboration not timed alone, and not measured since on the present 48 tests | 36e7d7c | `make test` |
 | time of the whole CI command, clean clone, 8 cores | 30 minutes | 54.0 minutes (3,240 s) with `CORES=5`, beside a unit layout on 3 cores and `make synth` | 54cea62 | `.ci/run` (`make lint elab test coverage formal mutants`) |
 
 ## Layout per unit
@@ -150,7 +151,8 @@ Layout, gives the flow and the reason for each size.
 
 ## Known issues
 
-Each line is a check that is not met or not built, with its reason.
+Each line is a check that is not met or not built, with its reason. Times
+and memory are of our 8-core, 23 GB build machine.
 
 - `make pnr` is not met, because `hk_spec` and `hk_chol_subst` miss hold at BC (the next two lines), `hk_snap` has no complete layout, and the rows of `hk_ctl`, `hk_cov` and `hk_chol_factor` (5dbe996) predate the present RTL, the reset timing of unit layouts and the present port reference, margins and clock tree setting, and need a complete run (one takes 1 to 2 hours and up to 12 GB here, two at a time).
 - `hk_spec` misses hold at BC by 2.3 ps on 5 flops of the denominator register files after five layouts, because its data ports are referenced to a register clock about 15 ps earlier than the clock of the flops they feed, and the hold repair before routing keeps a margin of only 3 ps in this unit (implementation document, Hold repair and clock tree).
@@ -162,14 +164,14 @@ Each line is a check that is not met or not built, with its reason.
 - The `default` arms of the state decoders of `hk_cov`, `hk_sfu_round` and `hk_sfu_solver` count as covered only from Verilator's evaluation of the power-up state at time zero, because no state reaches them after reset (verification document, What is counted).
 - The conversion functions of `hk_pkg` are measured by coverage in part only, because Verilator 5.052 does not count an `if` arm that ends in `return`.
 - The solver's check of a nonfinite `rsqrt(D)` is excluded from coverage as forced, because 16-bit samples cannot reach it once D has passed its finite and positive check.
-- The whole-top cover task `top_order_deep_cover` does not reach a record being written, because at its depth of 420 cycles each step of the SMT solver takes more than a minute and the task stops at the 900 s limit of `make formal` (marked known in its file), so the harness is shown to allow every step up to the last denominator of a request and not its record.
+- The whole-top cover task `top_order_deep_cover` does not reach a record being written, because at its depth of 420 cycles each step of the SMT solver takes more than a minute and the task stops at the 900 s limit of `make formal` (marked known in its file). The task must still reach the two-rows and last-denominator covers, which its file names and `make formal` checks in the log, so the harness is shown to allow every step up to the last denominator of a request and not its record.
 - A reset in mid-operation is checked by the testbenches alone, because every proof applies reset in the first cycle only, at the proof size (verification document, Not proved).
 - That a lane result depends only on its own operation is shown by simulation and not proved, because a bounded comparison of two lanes did not finish in ten minutes.
 - Below a diagonal loading of about 0.0005 a noiseless rank-two row overflows the clamped binary16 factor and its request returns NaN denominators and no peaks, and at 0.0001 the hit rate falls to 490 of 500, because the factor of a nearly singular covariance leaves the binary16 range (verification document, Precision study, runs of the study's loading option, not of a make target).
-- Six terms of the Latency bound (calibration, forward-backward, column, special-function, spectrum and write cycles) are read from the design's package by the benches, because the specification names those terms without a figure, and the unit benches `tb_ctl` and `tb_snap` still take the queue depth and the reads outstanding from the package, because only the top-level benches hold the required figures.
+- Six terms of the Latency bound (calibration, forward-backward, column, special-function, spectrum and write cycles) and the lane drains after the last covariance and substitution issue are read from the design's package by the benches, because the specification names those terms without a figure (the benches check only that each drain is at least the six lane stages), and the unit benches `tb_ctl` and `tb_snap` still take the queue depth and the reads outstanding from the package, because only the top-level benches hold the required figures.
 - The interrupt race tests take the cycle of the event from `irq_o` (`top_registers`, `iqc_top_race`), `top_queue_race` checks push acceptance against STATUS only, and `top_ring_limits` accepts either outcome of a write across a reset, because those tests do not hold a cycle-exact expectation of their own.
 - A write response later than 64 cycles after WLAST breaks the specification's Latency bound, because the result writer has one record in flight.
 - The CI command took 54 minutes, above its half-hour aim, because `make formal` now holds cover tasks of about ten minutes and one that runs to its 900 s limit, and `make mutants` first runs its eight tests unmodified, on a machine shared with a layout and `make synth` (`.ci/run` at 54cea62, 28 minutes at d4eb729 before these).
 - `make lint elab test` takes longer than its ten-minute aim, because `iqc_top_w18` alone runs for about ten minutes and its 2^18-frame window cannot be split.
 - Fewer comments of `rtl/` than the three quarters that the house style asks for are bare labels, because the rest explain hazards, schedules and timing choices.
-- The leading-zero count is written in five places (`hk_cfma_lzc`, loops in `hk_cov_fadd`, `hk_cov_fmul` and `hk_spec`, a function in `hk_sfu_recip`) and binary16 class tests are repeated outside `hk_pkg`, because sharing them changes units whose layout rows are of the present RTL.
+- The leading-zero count is written in nine places (`hk_cfma_lzc`, loops in `hk_cov_fadd`, `hk_cov_fmul`, `hk_cov_fb`, `hk_chol_factor`, `hk_spec` and the binary16 conversion of `hk_pkg`, a tree in `hk_snap_cal`, a function in `hk_sfu_recip`) and binary16 class tests are repeated outside `hk_pkg`, because sharing them changes units whose layout rows are of the present RTL.
