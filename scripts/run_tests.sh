@@ -88,4 +88,4 @@ while read -r name mark; do
 done <<<"$list"
 echo "known failing tests: ${known}"
 echo "${passed} passed, ${failed} failed"
-[ "$failed" = "0" ]
+[ "$failed" = "0" ] && [ "$passed" -gt 0 ]
