@@ -222,6 +222,14 @@ exact rational evaluation of a sample of its sweeps. The ``snap`` and
 ``spec`` references are not compared with the model. The top-level programs
 use the model's files.
 
+A record counts in the latency figures only when the ring had room for it
+and the two records before it at its row's last beat, because the bound
+holds only with the ring not full. Each measurement limits the records it
+leaves out. The limit is zero where the ring is emptied as records arrive
+or before each request, and in ``top_accept``, whose ring of 512 records
+holds all 500 trials with ``RING_RD`` left at zero. In the directed script
+it is the number of records whose push found fewer than three free places.
+
 .. list-table::
    :header-rows: 1
 

@@ -11,8 +11,9 @@ module tb_top_arith;
     env.check_ring_wr("end of the first run");
 
     // each request ran alone into an idle block, so every one, flagged or
-    // not, takes the same number of cycles (specification, Phase lengths)
-    env.report_latency("arith", 0, env.seen_all.size());
+    // not, takes the same number of cycles (specification, Phase lengths),
+    // and the host had emptied the ring before it
+    env.report_latency("arith", 0, env.seen_all.size(), 0);
     foreach (env.seen_all[n]) begin
       env.check(env.seen_all[n].latency == env.seen_all[0].latency, $sformatf(
                 "record %0d (flags %02h) took %0d cycles from RLAST to WLAST, record 0 took %0d",

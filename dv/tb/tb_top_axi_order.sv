@@ -248,7 +248,7 @@ module tb_top_axi_order;
               slowest,
               LateResponse
               ));
-    env.report_latency("late_responses", first, env.seen_all.size() - first);
+    env.report_latency("late_responses", first, env.seen_all.size() - first, 0);
   endtask
 
   // ---------------------------------------------------------------------------

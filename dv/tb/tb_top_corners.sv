@@ -243,7 +243,7 @@ module tb_top_corners;
     end
     env.wait_all("back-to-back pushes", DrainLimit);
     env.monitor_consume = 1'b0;
-    env.report_latency("back_to_back_idle", first, env.seen_all.size() - first);
+    env.report_latency("back_to_back_idle", first, env.seen_all.size() - first, 0);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -287,20 +287,31 @@ module tb_top_corners;
   endtask
 
   // ---------------------------------------------------------------------------
-  // FULL QUEUE UNDER A FULL RING AND WREADY HELD LOW
+  // FULL QUEUE UNDER A FULL RING OR WREADY HELD LOW
   // ---------------------------------------------------------------------------
-  // With a one-record ring, RING_RD held and WREADY low, the first record
-  // holds one result credit in the writer, the second the other one, and
-  // the third waits for the lanes with its row fetched, which stops further
-  // fetches (Queue and fetch, Lane ownership). So three requests leave the
-  // queue and the rest stay until it is full.
-  task automatic full_queue();
+  // Three runs: a one-record ring that the host does not consume, WREADY
+  // held low with a 2^9-record ring that the monitor empties, and both. The
+  // writer waits while the ring is full (interface, Results), so with WREADY
+  // high exactly one record is written and its result credit returns, and
+  // with WREADY low no credit returns. Two more requests then hold the two
+  // credits, and the next one waits for the lanes with its row fetched,
+  // which stops further fetches (specification, Queue and fetch, Lane
+  // ownership). The rest stay in the queue.
+  task automatic full_queue(input bit ring_held, input bit wready_held);
     int unsigned pushed;
     int unsigned popped;
+    int unsigned written;
+    int unsigned expected_popped;
     logic [31:0] status;
-    env.fresh_block(0);
+    string what;
+    what = ring_held && wready_held ? "one-record ring held, WREADY low" :
+        ring_held ? "one-record ring held" : "WREADY low";
+    written = wready_held ? 0 : 1;
+    expected_popped = written + RESULT_CREDITS + 1;
+    env.fresh_block(ring_held ? 0 : 9);
     env.select_cal(env.catalog[normal_entry].cal);
-    env.u_mem.w_ready_hold = 1'b1;
+    env.monitor_consume = !ring_held;
+    env.u_mem.w_ready_hold = wready_held;
     pushed = 0;
     // Fill the queue, and fill it again whenever a request leaves, until it
     // has stayed full for 20000 cycles.
@@ -316,36 +327,42 @@ module tb_top_corners;
       if (status[7:0] == QUEUE_DEPTH || pushed >= QUEUE_DEPTH + 8) break;
     end
     popped = pushed - status[7:0];
-    env.check(status[7:0] == QUEUE_DEPTH && popped == 3, $sformatf(
-              "WREADY low, one-record ring: %0d pushes accepted, %0d queued after 20000 cycles, %0d left the queue (3 expected)",
+    env.check(status[7:0] == QUEUE_DEPTH && popped == expected_popped, $sformatf(
+              "%s: %0d pushes accepted, %0d queued after 20000 cycles, %0d left the queue (%0d expected)",
+              what,
               pushed,
               status[7:0],
-              popped
+              popped,
+              expected_popped
               ));
-    env.check(env.seen.size() == 0, $sformatf(
-              "records completed with WREADY low: %0d", env.seen.size()));
-    env.check_ring_wr("full queue, WREADY low");
+    env.check(env.seen.size() == written, $sformatf(
+              "%s: %0d records completed, %0d expected", what, env.seen.size(), written));
+    env.check_ring_wr({"full queue, ", what});
     env.place_row(row_addr(99), env.catalog[normal_entry].row, 32'hff);
     env.reg_write(REG_REQ_ADDR, row_addr(99));
-    refused_push(4'b0001, "push into the full queue");
+    refused_push(4'b0001, {"push into the full queue, ", what});
     expect_reg(REG_STATUS, 32'(1 << STATUS_STAGED) | 32'(QUEUE_DEPTH),
-               32'(1 << STATUS_STAGED) | 32'hff, "queue still full, address kept staged");
+               32'(1 << STATUS_STAGED) | 32'hff, {what, ", queue still full, address kept staged"});
 
-    // release WREADY, then the host frees one ring slot per record
+    // release WREADY, then the host frees the ring of one slot per record
     env.u_mem.w_ready_hold = 1'b0;
-    env.cycles(2_000);
-    env.check(env.seen.size() == 1, $sformatf(
-              "WREADY released, ring of one held: %0d record written", env.seen.size()));
-    env.monitor_consume = 1'b1;
-    env.write_ring_rd(env.seen.size());
-    env.wait_all("full queue drained", DrainLimit);
+    if (ring_held) begin
+      env.cycles(2_000);
+      env.check(env.seen.size() == 1, $sformatf(
+                "%s, then WREADY high: %0d record written to the ring of one", what, env.seen.size()
+                ));
+      env.monitor_consume = 1'b1;
+      env.write_ring_rd(env.seen.size());
+    end
+    env.wait_all({"full queue drained, ", what}, DrainLimit);
     env.monitor_consume = 1'b0;
     env.check(env.seen.size() == pushed, $sformatf(
-              "every tag written exactly once in order: %0d records for %0d pushes",
+              "%s: every tag written exactly once in order, %0d records for %0d pushes",
+              what,
               env.seen.size(),
               pushed
               ));
-    env.check_ring_wr("full queue drained");
+    env.check_ring_wr({"full queue drained, ", what});
   endtask
 
   // ---------------------------------------------------------------------------
@@ -420,6 +437,23 @@ module tb_top_corners;
     refused_push(4'b0100, "the push repeated");
     env.cycles(1000);
     env.check(env.u_mem.ar_log.size() == env.ar_base, "no row read after the refused pushes");
+
+    // queue enabled and an address staged before the reset, the address
+    // staged again after it and the queue left disabled
+    env.reg_write(REG_REQ_ADDR, row_addr(300));
+    expect_reg(REG_CTRL, 32'h1, 32'hffff_ffff, "CTRL before the second reset");
+    expect_reg(REG_STATUS, 32'(1 << STATUS_STAGED), 32'hffff_ffff,
+               "STATUS before the second reset");
+    env.reset_block(3);
+    env.request_epoch();
+    refused_push(4'b1100, "push after a reset that followed CTRL and the address word");
+    env.reg_write(REG_REQ_ADDR, row_addr(300));
+    refused_push(4'b1000, "push with the address staged again and the queue not enabled again");
+    expect_reg(REG_STATUS, 32'(1 << STATUS_STAGED), 32'hffff_ffff,
+               "address kept staged, nothing queued");
+    env.cycles(1000);
+    env.check(env.u_mem.ar_log.size() == env.ar_base,
+              "no row read after the pushes to the disabled queue");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -463,7 +497,9 @@ module tb_top_corners;
     flagged_requests();
     back_to_back();
     access_while_busy();
-    full_queue();
+    full_queue(1'b1, 1'b1);
+    full_queue(1'b1, 1'b0);
+    full_queue(1'b0, 1'b1);
     for (int unsigned point = 0; point < 4; point++) reset_mid_traffic(point);
     reset_between_push_words();
     env.finish();

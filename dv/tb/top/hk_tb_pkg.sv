@@ -128,6 +128,7 @@ package hk_tb_pkg;
 `else
   localparam int unsigned QUEUE_DEPTH = 32;
 `endif
+  localparam int unsigned RESULT_CREDITS = 2;  // specification, Lane ownership
 
   // Issue periods and fixed phases as the specification gives them
   localparam int unsigned FETCH_LEAD = 192;

@@ -83,10 +83,12 @@ typedef struct {
   longint unsigned wlast_cycle;
   longint unsigned latency;
   bit              ring_clear;   // the ring could not have delayed this record
+  bit              push_clear;   // the same with RING_RD as it was at the push
   logic [1:0]      resp;
 } seen_t;
 
 logic [31:0] accepted_rows[$];  // row address of every accepted push, tag order
+int unsigned accepted_ring_rd[$];  // RING_RD at each accepted push
 seen_t seen[$];  // records since reset, in write order
 seen_t seen_all[$];  // records of the whole test
 int unsigned ar_base = 0;
@@ -133,6 +135,7 @@ function automatic void request_epoch();
   records_unchecked += u_mem.write_log.size() - write_base - seen.size();
   tag_next = 0;
   accepted_rows.delete();
+  accepted_ring_rd.delete();
   seen.delete();
   ar_base = u_mem.ar_log.size();
   read_base = u_mem.read_log.size();
@@ -235,6 +238,7 @@ function automatic void check_record(input int unsigned n, input write_event_t e
   record.rlast_cycle = 0;
   record.latency = 0;
   record.ring_clear = 1'b0;
+  record.push_clear = 1'b0;
 
   // the row of this request ends with the RLAST of its last burst
   read_index = read_base + n * HK_ROW_BURSTS + HK_ROW_BURSTS - 1;
@@ -245,6 +249,9 @@ function automatic void check_record(input int unsigned n, input write_event_t e
     // through either of the two before it, so it counts as clear only with
     // room for all three.
     record.ring_clear = int'(n) + 2 - int'(ring_rd_at(record.rlast_cycle)) < (1 << ring_log_now);
+    if (n < accepted_ring_rd.size()) begin
+      record.push_clear = int'(n) + 2 - int'(accepted_ring_rd[n]) < (1 << ring_log_now);
+    end
   end else begin
     check(1'b0, $sformatf("record %0d written before its row was read", n));
   end
@@ -540,6 +547,7 @@ task automatic run_script(input string name, input bit execute);
           REG_REQ_PUSH: begin
             catalog_t entry;
             accepted_rows.push_back(staged_addr);
+            accepted_ring_rd.push_back(ring_rd_now);
             tag_next++;
             entry.name = $sformatf("%s push %0d", name, catalog.size());
             entry.row = placed_row.exists(staged_addr) ? int'(placed_row[staged_addr]) : -1;
@@ -653,6 +661,7 @@ task automatic push_catalog_staged(input int unsigned k, input logic [31:0] row_
   wanted.name = catalog[k].name;
   expect_queue.push_back(wanted);
   accepted_rows.push_back(row_addr);
+  accepted_ring_rd.push_back(ring_rd_now);
   tag_next++;
 endtask
 
@@ -669,16 +678,19 @@ endtask
 // The package's targets and sizes against the bench's own figures
 initial begin
   check(HK_LATENCY_TARGET == LATENCY_TARGET && HK_PERIOD_TARGET == PERIOD_TARGET &&
-            HK_MAX_READS == MAX_READS && HK_QUEUE_DEPTH == QUEUE_DEPTH, $sformatf(
-        "package targets: latency %0d, period %0d, reads %0d, queue %0d; required %0d, %0d, %0d, %0d",
+            HK_MAX_READS == MAX_READS && HK_QUEUE_DEPTH == QUEUE_DEPTH &&
+            HK_RESULT_SLOTS == RESULT_CREDITS, $sformatf(
+        "package targets: latency %0d, period %0d, reads %0d, queue %0d, credits %0d; required %0d, %0d, %0d, %0d, %0d",
         HK_LATENCY_TARGET,
         HK_PERIOD_TARGET,
         HK_MAX_READS,
         HK_QUEUE_DEPTH,
+        HK_RESULT_SLOTS,
         LATENCY_TARGET,
         PERIOD_TARGET,
         MAX_READS,
-        QUEUE_DEPTH
+        QUEUE_DEPTH,
+        RESULT_CREDITS
         ));
   check(HK_FETCH_LEAD == FETCH_LEAD && HK_LANE_STAGES == LANE_STAGES &&
             HK_COV_ISSUE == cov_issue_cycles() && HK_SUB_ISSUE == sub_issue_cycles() &&
@@ -707,10 +719,23 @@ initial begin
 `endif
 end
 
+// Records first .. first+count-1 of the whole test whose push found fewer
+// than three free ring places. RING_RD only grows within a reset epoch, so
+// every record that the ring could have delayed is among them.
+function automatic int unsigned ring_held_at_push(input int unsigned first,
+                                                  input int unsigned count);
+  int unsigned held;
+  held = 0;
+  for (int unsigned n = first; n < first + count && n < seen_all.size(); n++) begin
+    if (!seen_all[n].push_clear) held++;
+  end
+  return held;
+endfunction
+
 // Latency of records first .. first+count-1 of the whole test that the ring
-// could not have delayed.
+// could not have delayed. At most max_skipped of them may be left out.
 function automatic void report_latency(input string label, input int unsigned first,
-                                       input int unsigned count);
+                                       input int unsigned count, input int unsigned max_skipped);
   longint unsigned worst;
   longint unsigned best;
   int unsigned worst_index;
@@ -739,10 +764,16 @@ function automatic void report_latency(input string label, input int unsigned fi
     if (seen_all[n].latency < best) best = seen_all[n].latency;
   end
   $display(
-      "MEASURED latency_%s max=%0d min=%0d requests=%0d excluded_ring=%0d bound=%0d target=%0d",
-      label, worst, measured ? best : 0, measured, skipped, latency_bound(), LATENCY_TARGET);
-  check(measured != 0, $sformatf(
-        "latency %s: %0d requests measured, %0d held by the ring", label, measured, skipped));
+      "MEASURED latency_%s max=%0d min=%0d requests=%0d excluded_ring=%0d excluded_limit=%0d bound=%0d target=%0d",
+      label, worst, measured ? best : 0, measured, skipped, max_skipped, latency_bound(),
+      LATENCY_TARGET);
+  check(measured != 0 && skipped <= max_skipped, $sformatf(
+        "latency %s: %0d requests measured, %0d held by the ring, at most %0d may be",
+        label,
+        measured,
+        skipped,
+        max_skipped
+        ));
   check(worst <= LATENCY_TARGET, $sformatf(
         "latency %s: worst %0d cycles (record %0d) within the target of %0d",
         label,
@@ -972,8 +1003,8 @@ task automatic latency_pass(input string label);
   burst_count = seen_all.size() - burst_first;
   monitor_consume = 1'b0;
 
-  report_latency({label, "_alone"}, alone_first, alone_count);
-  report_latency({label, "_back_to_back"}, burst_first, burst_count);
+  report_latency({label, "_alone"}, alone_first, alone_count, 0);
+  report_latency({label, "_back_to_back"}, burst_first, burst_count, 0);
 
   // same schedule for every operand class, flags or not
   if (alone_count != 0) begin
@@ -1032,7 +1063,7 @@ task automatic directed_test();
   start_test(64);
   run_script("host_directed", 1'b1);
   check_ring_wr("end of the directed script");
-  report_latency("directed_script", 0, seen_all.size());
+  report_latency("directed_script", 0, seen_all.size(), ring_held_at_push(0, seen_all.size()));
   latency_pass("directed");
   check_ring_wr("end of the latency pass");
   finish();
