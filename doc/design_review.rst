@@ -29,8 +29,9 @@ names the test or run that covers it.
      - Moments are converted with exponents lowered by 2W, which is exact.
        D and rsqrt(D) must be finite and positive or the channel is
        rejected.
-     - ``sfu`` (W = 18 full-scale and forced nonfinite D cases),
-       ``iqc_top_w18`` (W = 18 with tones near full scale, bit-exact)
+     - ``sfu`` (W = 18 cases whose unscaled D would be infinite or NaN, and
+       forced infinite and NaN D), ``iqc_top_w18`` (W = 18 with tones near
+       full scale on 15 channels that overflow unscaled, bit-exact)
    * - 2
      - Two requests pushed back to back into an idle block fetch both rows
        at once, and the second waits about 3,600 cycles in its buffer, so its
@@ -109,7 +110,8 @@ names the test or run that covers it.
      - W is captured at window start and travels with the sums. A new W
        takes effect at the next window start.
      - ``iqc_top_corners`` change mid-window, ``iqc_top_w18`` change while
-       the window is solved
+       the window is solved, ``iqc`` writes 0 to 6 cycles after the last
+       sample of a window
    * - 10
      - With four stages after the input register a sample reaches the
        stream in cycle t+5.
@@ -126,5 +128,6 @@ names the test or run that covers it.
      - high
      - A sequence error discards the window for every channel and a new one
        starts at the next channel 0 sample, also after reset.
-     - ``iqc_top_corners`` channel out of order against the model,
-       ``iqc`` windows broken by skipped and repeated channels
+     - ``iqc_top_corners`` dropped channel with estimation on and the next
+       window solved after a reset, against the model, ``iqc`` windows
+       broken by skipped and repeated channels

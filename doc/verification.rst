@@ -240,7 +240,9 @@ it is the number of records whose push found fewer than three free places.
        cases on all lanes and both ports, latency on every cycle
    * - ``sfu``
      - every exponent and class, three full significand sweeps, port
-       priority, solver cases for every reject reason
+       priority, solver cases for every reject reason, W = 18 cases whose
+       products would overflow binary32 without the 2^-2W scaling, and a
+       forced infinite or NaN D
    * - ``cov``, ``cov_proof``, ``cov_lanes``, ``cov_fp``
      - normalized matrix, exponent, floor and flags bit for bit, including
        the mirror-pair case, and the binary32 datapath alone
@@ -258,7 +260,8 @@ it is the number of records whose push found fewer than three free places.
        calibration bit for bit
    * - ``iqc``
      - corrector pipeline cycle by cycle, discards, windows broken by
-       sequence errors, swaps and overrun
+       sequence errors, swaps and overrun, and WLOG written 0 to 6 cycles
+       after the last sample of a window
    * - ``iqc_two``
      - the ``iqc`` bench built with ``HK_LAYOUT_CHANNELS=2``, where in-order
        frames raise no sequence error, windows complete and sets swap, and a
@@ -938,8 +941,8 @@ discards a window by clearing the estimation enable, misses chirp markers
 while a set is pending (overrun), stalls the sink, and ends with a reset in
 mid-window. ``--iqc-acceptance`` adds ``iqc_accept_*`` files in the same
 format for the 2^16-sample image-rejection case.
-``dv/tb/gen_top_vectors.py`` writes ``iqc_w18_*`` and ``iqc_reject_*`` in
-the same format, and for ``iqc_top_race`` the samples of two windows
+``dv/tb/gen_top_vectors.py`` writes ``iqc_w18_*``, ``iqc_seq_*`` and
+``iqc_reject_*`` in the same format, and for ``iqc_top_race`` the samples of two windows
 (``iqc_race_samples.txt``) and the sets the solver gives for them
 (``iqc_race_sets.txt``).
 

@@ -10,12 +10,17 @@ from fractions import Fraction
 
 import numpy as np
 
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+
+from hakea import iqc  # noqa: E402
+
 QNAN = 0x7FC00000
 POS_INF = 0x7F800000
 TAN40 = 0x3F56CF3C
 RECIP, RSQRT = 0, 1
 REJ_NONE, REJ_ZERO_VAR, REJ_GAIN, REJ_DET, REJ_PHASE = range(5)
-FORCE_NONE, FORCE_DET_INF, FORCE_ROOT_ZERO = range(3)
+FORCE_NONE, FORCE_DET_INF, FORCE_ROOT_ZERO, FORCE_DET_NAN = range(4)
 CHANNELS = 16
 SUM_W, SQ_W = 34, 50
 COEF_W, COEF_FRAC = 18, 14
@@ -285,6 +290,8 @@ def solve_channel(wlog, sums, force):
     det = round_f32(exact_det)
     if force == FORCE_DET_INF and exact_det > 0:
         det = POS_INF
+    elif force == FORCE_DET_NAN and exact_det > 0:
+        det = QNAN
     elif exact_det > 0:
         stages.append(det)
     if is_inf(det) or is_nan(det) or det >> 31 or det == 0:
@@ -394,6 +401,18 @@ def signal_sums(rng, wlog, kind):
             int((x_i * x_q).sum()))
 
 
+def tone_sums(rng, wlog, amplitude, delta):
+    """Exact sums of a single tone on I and Q with equal amplitude, Q shifted by delta."""
+    count = 1 << wlog
+    theta = rng.uniform(0.01, 0.45) * 2 * math.pi * np.arange(count, dtype=np.float64) + \
+        rng.uniform(0, 2 * math.pi)
+    x_i = np.round(amplitude * np.cos(theta)).astype(np.int64)
+    x_q = np.round(amplitude * np.sin(theta + delta)).astype(np.int64)
+    assert max(abs(x_i).max(), abs(x_q).max()) <= 32767
+    return (int(x_i.sum()), int(x_q.sum()), int((x_i * x_i).sum()), int((x_q * x_q).sum()),
+            int((x_i * x_q).sum()))
+
+
 def container_sums(rng, wlog):
     """Plausible sums of a window too long to simulate, within the containers."""
     count = 1 << wlog
@@ -451,7 +470,66 @@ def solver_runs(rng):
     forced = [signal_sums(rng, 14, signal_kinds[ch % 4]) for ch in range(CHANNELS)]
     runs.append(("forced_det_inf", 14, FORCE_DET_INF, forced))
     runs.append(("forced_root_zero", 14, FORCE_ROOT_ZERO, forced))
+    # unscaled c^2 above the binary32 range, accepted only because of the 2^-2W scaling
+    nan_det = [tone_sums(rng, 18, 32000.0, math.radians(36.0 + 2.0 * ch / (CHANNELS - 1)))
+               for ch in range(CHANNELS)]
+    runs.append(("w18_nan_det", 18, FORCE_NONE, nan_det))
+    runs.append(("forced_det_nan", 18, FORCE_DET_NAN, nan_det))
     return runs
+
+
+# UNSCALED OVERFLOW
+
+def unscaled_products(wlog, sums):
+    """vI*vQ and c^2 of the moments rounded to binary32 without the 2^-2W scaling."""
+    s_i, s_q, s_ii, s_qq, s_iq = sums
+    count = 1 << wlog
+    v_i = value_of(round_f32(count * s_ii - s_i * s_i))
+    v_q = value_of(round_f32(count * s_qq - s_q * s_q))
+    c = value_of(round_f32(count * s_iq - s_i * s_q))
+    return v_i * v_q, c * c
+
+
+def check_overflow_runs(runs):
+    """Each W = 18 run overflows binary32 where it is meant to: without the scaling, the
+    products rounded apart give D = +inf on the full-scale channels of w18_fullscale and
+    inf - inf = NaN on every channel of w18_nan_det, which the scaled solver accepts."""
+    limit = Fraction(2) ** 128
+    for label, wlog, force, sums in runs:
+        if force != FORCE_NONE or label not in ("w18_fullscale", "w18_nan_det"):
+            continue
+        for chan, chan_sums in enumerate(sums):
+            product, square = unscaled_products(wlog, chan_sums)
+            if label == "w18_fullscale" and chan % 2:
+                assert product >= limit > square, \
+                    "%s channel %d: no +inf D unscaled" % (label, chan)
+            if label == "w18_nan_det":
+                assert square >= limit, "%s channel %d: unscaled c^2 below 2^128" % (label, chan)
+                assert solve_channel(wlog, chan_sums, force)[0] == REJ_NONE, \
+                    "%s channel %d rejected" % (label, chan)
+
+
+def check_model(runs):
+    """The model's solve_channel gives the same reason, coefficients and binary32 values
+    on every unforced run within the window sizes of the specification."""
+    names = ("vI", "vQ", "c", "D", "r", "c_iq_f32", "c_qq_f32")
+    for label, wlog, force, sums in runs:
+        if force != FORCE_NONE or not iqc.WLOG_MIN <= wlog <= iqc.WLOG_MAX:
+            continue
+        for chan, chan_sums in enumerate(sums):
+            reason, c_iq, c_qq, dc_i, dc_q, stages = solve_channel(wlog, chan_sums, force)
+            model_reason, coef, detail = iqc.solve_channel(chan_sums, wlog)
+            what = "%s channel %d" % (label, chan)
+            assert model_reason == reason, "%s: reason %d, model %d" % (what, reason, model_reason)
+            if reason == REJ_NONE:
+                assert (c_iq, c_qq, dc_i, dc_q) == (coef.c_iq, coef.c_qq, coef.dc_i, coef.dc_q), \
+                    "%s: coefficients differ from the model" % what
+            for stage, value in enumerate(stages):
+                model_value = detail[names[stage]]
+                if stage == 5 and value & 0x7FFFFFFF == 0 and model_value & 0x7FFFFFFF == 0:
+                    continue
+                assert value == model_value, "%s: %s %08x, model %08x" % (
+                    what, names[stage], value, model_value)
 
 
 def write_solver(path, runs):
@@ -499,7 +577,10 @@ def main():
             write_sweep(os.path.join(args.out, name), op, field, args.jobs)
             handle.write("%d %d %d %s\n" % (op, field, 1 << 23, os.path.join(args.out, name)))
 
-    counts = write_solver(os.path.join(args.out, "solve.txt"), solver_runs(rng))
+    runs = solver_runs(rng)
+    check_overflow_runs(runs)
+    check_model(runs)
+    counts = write_solver(os.path.join(args.out, "solve.txt"), runs)
     print("gen_sfu_vectors: %d operations, %d sweeps, solver reasons %s" %
           (len(ops), min(args.sweeps, len(SWEEPS)), counts))
 

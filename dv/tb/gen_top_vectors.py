@@ -11,7 +11,13 @@ verification document, section "Vector files".
 * ``iqc_w18_in.txt``, ``iqc_w18_out.txt``, ``iqc_w18_regs.txt``: one
   estimation window at W = 18 with tones near full scale, a WLOG write while
   that window is being solved, the swap at the next chirp marker and
-  corrected output, checked against the model.
+  corrected output, checked against the model. The generator fails unless at
+  least eight channels would overflow binary32 in vI*vQ without the 2^-2W
+  scaling of the solver.
+* ``iqc_seq_in.txt``, ``iqc_seq_out.txt``, ``iqc_seq_regs.txt``: a reset with
+  a window in progress, then estimation at W = 14 from a first sample on
+  channel 5, a dropped channel that discards the window, and the next window
+  solved and swapped in at a chirp marker.
 * ``iqc_reject_in.txt``, ``iqc_reject_out.txt``, ``iqc_reject_regs.txt``: four
   windows of 2^14 frames back to back, the first with every channel rejected
   (every reason, x_Q exactly twice and exactly half of x_I, which pass the
@@ -73,6 +79,20 @@ def accept_reference(params, trials):
     return lines
 
 
+def unscaled_overflow(solved):
+    """Channels whose product vI*vQ reaches 2^128 when the moments are rounded to binary32
+    without the 2^-2W scaling (specification, Solver, step 4), so that D would be infinite."""
+    count = 1 << solved.wlog
+    limit = 1 << (128 - 2 * fp.F32_UNIT)
+    channels = []
+    for chan, (s_i, s_q, s_ii, s_qq, _) in enumerate(solved.sums):
+        v_i = fp.round_f32(False, count * s_ii - s_i * s_i, 0)
+        v_q = fp.round_f32(False, count * s_qq - s_q * s_q, 0)
+        if fp.f32_int(v_i) * fp.f32_int(v_q) >= limit:
+            channels.append(chan)
+    return channels
+
+
 def w18_stream(seed=18):
     """W = 18 window with tones near full scale, solved, swapped and applied."""
     wlog = 18
@@ -107,6 +127,11 @@ def w18_stream(seed=18):
     for frame in range(frames):
         for chan in range(iqc.CHANNELS):
             writer.sample(chan, int(x_i[chan, frame]), int(x_q[chan, frame]))
+    overflow = unscaled_overflow(writer.model.solved[0])
+    print("iqc_w18 channels whose unscaled vI*vQ overflows binary32: %s" % overflow)
+    if len(overflow) < 8:
+        raise RuntimeError("iqc_w18 overflows binary32 unscaled on %d channels, at least 8 "
+                           "wanted" % len(overflow))
     # the solver works on the W = 18 sums while WLOG changes for the next window
     writer.config(iqc.ctrl_word(True, True, iqc.WLOG_MIN))
     swapped = False
@@ -501,6 +526,10 @@ def main():
         write_lines(args.out, "iqc_w18_in.txt", writer.lines)
         write_lines(args.out, "iqc_w18_out.txt", writer.output_lines())
         write_lines(args.out, "iqc_w18_regs.txt", writer.checks)
+        writer = gen_iqc.sequence_stream()
+        write_lines(args.out, "iqc_seq_in.txt", writer.lines)
+        write_lines(args.out, "iqc_seq_out.txt", writer.output_lines())
+        write_lines(args.out, "iqc_seq_regs.txt", writer.checks)
         writer = reject_stream()
         write_lines(args.out, "iqc_reject_in.txt", writer.lines)
         write_lines(args.out, "iqc_reject_out.txt", writer.output_lines())

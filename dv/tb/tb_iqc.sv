@@ -6,7 +6,7 @@ module tb_iqc;
 
   localparam int Channels = HK_CHANNELS;
   localparam int ChannelCodes = 2 ** HK_CHAN_W;  // channel field values, built or not
-  localparam longint WatchdogCycles = 4_000_000;
+  localparam longint WatchdogCycles = 8_000_000;
   localparam int MaxReported = 20;
 
   typedef struct {
@@ -126,6 +126,7 @@ module tb_iqc;
   int passthrough_beats = 0;
   int passthrough_altered = 0;  // disabled correction with a non-identity set
   int window_resets = 0;  // resets with a moment window open
+  int late_wlog_windows = 0;  // windows followed by a WLOG write near the solve start
   int swaps_at_window_reset = 0;  // swap count at the last of them
 
   function automatic void fail(string message);
@@ -683,6 +684,52 @@ module tb_iqc;
     if (!ok) fail(message);
   endfunction
 
+  // Whole windows in order, W alternating between 14 and 15. The WLOG write
+  // lands k cycles after the last sample of a window, before the next
+  // channel 0 sample, so the solve must carry the old W and the next window
+  // must run to the new one. The input stays idle until the next window.
+  task automatic late_wlog_writes();
+    int window_wlog;
+    int new_wlog;
+    longint last_cycle;
+    gap_pct = 0;
+    disorder_pct = 0;
+    chirp_pct = 0;
+    settings.estimate_en = 1'b0;
+    idle_cycles(4);
+    run_to_channel(0);
+    settings.wlog = 5'd14;
+    settings.estimate_en = 1'b1;
+    for (int k = 0; k <= 7; k++) begin
+      window_wlog = int'(settings.wlog);
+      new_wlog = (window_wlog == 14) ? 15 : 14;
+      for (longint frame = 0; frame < (longint'(1) << window_wlog); frame++) begin
+        for (int channel = 0; channel < Channels; channel++) begin
+          if (channel == Channels - 1 && frame == (longint'(1) << window_wlog) - 1) begin
+            last_cycle = cycle;
+            if (k == 0) settings.wlog = 5'(new_wlog);
+          end
+          drive(channel, 1'b0);
+        end
+      end
+      for (int after = 1; after <= 8; after++) begin
+        if (after == k && k < 7) settings.wlog = 5'(new_wlog);
+        idle_cycles(1);
+      end
+      require(expect_wlog == window_wlog && expect_start_cycle == last_cycle + 4, $sformatf(
+              "bench model: window %0d of W %0d ended at cycle %0d, solve at %0d",
+              k,
+              expect_wlog,
+              last_cycle,
+              expect_start_cycle
+              ));
+      // the eighth window checks the W written after the seventh
+      if (k == 7) break;
+      late_wlog_windows++;
+    end
+    idle_cycles(100);
+  endtask
+
   task automatic finish_test();
     $display("MEASURED iqc cycles %0d, checks %0d, beats %0d checked, %0d accepted", cycle, checks,
              beats_checked, beats_accepted);
@@ -692,6 +739,8 @@ module tb_iqc;
              windows_checked, solves, swaps, overruns);
     $display("MEASURED iqc resets in mid-window %0d, swaps after the last of them %0d",
              window_resets, swaps - swaps_at_window_reset);
+    $display("MEASURED iqc windows with a WLOG write 0 to 6 cycles after their last sample %0d",
+             late_wlog_windows);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
       $finish;
@@ -845,6 +894,15 @@ module tb_iqc;
     require(saturated_i >= 1 && saturated_q >= 1, "saturation not reached");
     require(passthrough_beats >= 1000, "passthrough not reached");
     require(passthrough_altered >= 500, "passthrough with a non-identity set not reached");
+
+    // WLOG written 0 to 6 cycles after the last sample of a window
+    windows_before = windows_checked;
+    late_wlog_writes();
+    require(late_wlog_windows == 7 && windows_checked == windows_before + 8, $sformatf(
+            "%0d windows with a late WLOG write, %0d windows checked",
+            late_wlog_windows,
+            windows_checked - windows_before
+            ));
     finish_test();
   end
 

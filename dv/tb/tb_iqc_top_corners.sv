@@ -93,6 +93,10 @@ module tb_iqc_top_corners;
     env.run_stream("iqc_main", 0, 1'b0);
     reset_under_backpressure();
     channel_out_of_order();
+
+    // estimation on after a reset in mid-window, a dropped channel, a window solved and swapped
+    env.reset_block(4);
+    env.run_stream("iqc_seq", 0, 1'b0);
     env.finish();
   endtask
 endmodule

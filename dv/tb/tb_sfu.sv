@@ -576,6 +576,7 @@ module tb_sfu;
     for (int unsigned run = 0; run < run_count; run++) begin
       if (run_force[run] == 1) force u_dut.u_solver.det_q = 32'h7f80_0000;
       if (run_force[run] == 2) force u_dut.u_solver.root_q = 32'h0000_0000;
+      if (run_force[run] == 3) force u_dut.u_solver.det_q = 32'h7fc0_0000;
       solve_with_traffic(run, 60, solve_cycles);
       release u_dut.u_solver.det_q;
       release u_dut.u_solver.root_q;

@@ -219,6 +219,60 @@ def main_stream(seed=2024, wlog=iqc.WLOG_MIN, chirp_period=2048):
     return writer
 
 
+def sequence_stream(seed=77, wlog=iqc.WLOG_MIN, chirp_period=1024):
+    """A reset in mid-window, then estimation from a first sample on channel 5, a dropped
+    channel that discards the window, and the next window solved and swapped in."""
+    rng = np.random.default_rng(seed)
+    window = 1 << wlog
+    drop_frame, drop_channel = 100, 3
+    total_frames = drop_frame + 1 + window + 2 * chirp_period + 200
+    x_i, x_q = channel_samples(rng, channel_plan(rng)[0], total_frames)
+    writer = StreamWriter(rng)
+    writer.gap_rate = 0.04
+    writer.stall_rate = 0.00005
+    writer.idle(4, ready=1)
+    writer.config(iqc.ctrl_word(True, True, wlog + 2))
+    for frame in range(400):
+        for chan in range(iqc.CHANNELS):
+            writer.sample(chan, int(x_i[chan, frame]), int(x_q[chan, frame]))
+    if writer.model.window is None:
+        raise RuntimeError("no window in progress at the reset")
+    writer.reset()
+    writer.idle(4, ready=1)
+    writer.check()
+    writer.config(iqc.ctrl_word(True, True, wlog))
+
+    for chan in range(5, iqc.CHANNELS):
+        writer.sample(chan, int(x_i[chan, 0]), int(x_q[chan, 0]))
+    swapped = False
+    for frame in range(total_frames):
+        chirp = 0
+        if frame % chirp_period == 0 and writer.can_chirp():
+            if writer.model.pending is not None:
+                writer.check()                     # the set pending, its reasons visible
+            chirp = 1
+        pending = writer.model.pending is not None
+        for chan in range(iqc.CHANNELS):
+            if frame == drop_frame and chan == drop_channel:
+                continue
+            writer.sample(chan, int(x_i[chan, frame]), int(x_q[chan, frame]),
+                          chirp if chan == 0 else 0)
+        if chirp and pending:
+            swapped = True
+            writer.check()                         # swapped in, only the mask's channels
+    writer.idle(16, ready=1)
+    writer.check()
+
+    model = writer.model
+    if (model.seq_errors, model.windows, model.swaps) != (1, 1, 1) or not swapped:
+        raise RuntimeError("sequence stream gave %d sequence errors, %d windows, %d swaps" % (
+            model.seq_errors, model.windows, model.swaps))
+    mask = model.solved[0].mask
+    if mask in (0, (1 << iqc.CHANNELS) - 1):
+        raise RuntimeError("sequence stream solved with mask %04x" % mask)
+    return writer
+
+
 def acceptance_stream(seed=11, wlog=16, gain=1.528):
     """One estimation window and one corrected window per channel for the image-rejection run.
 
