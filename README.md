@@ -175,3 +175,5 @@ and memory are of our 8-core, 23 GB build machine.
 - `make lint elab test` takes longer than its ten-minute aim, because `iqc_top_w18` alone runs for about ten minutes and its 2^18-frame window cannot be split.
 - Fewer comments of `rtl/` than the three quarters that the house style asks for are bare labels, because the rest explain hazards, schedules and timing choices.
 - The leading-zero count is written in nine places (`hk_cfma_lzc`, loops in `hk_cov_fadd`, `hk_cov_fmul`, `hk_cov_fb`, `hk_chol_factor`, `hk_spec` and the binary16 conversion of `hk_pkg`, a tree in `hk_snap_cal`, a function in `hk_sfu_recip`) and binary16 class tests are repeated outside `hk_pkg`, because sharing them changes units whose layout rows are of the present RTL.
+- Some names in `rtl/` break the house style (a local enum and two local packed structs in `hk_chol_factor` and `hk_snap_cal`, `exp_t` declared again in four files, flops named as ports without `_q` in `hk_cfma_real` and `hk_fp_round`, the abbreviation `cnt_q`), because renaming them changes units whose layout rows are of the present RTL.
+- No assertion bounds the corrector solver to its 8,192-cycle guard, and `hk_iqc_moments` does not assert that it starts a solve only while the solver is idle (the solver asserts it), because adding them changes units whose layout rows are of the present RTL.
