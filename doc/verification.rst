@@ -790,6 +790,39 @@ draws only add rows. A surviving row is either proved equivalent
 with eqy (``equivalent.tsv``) or waived with its reason (``waivers.tsv``, at
 most two).
 
+Design review fixes
+~~~~~~~~~~~~~~~~~~~
+
+Outside the drawn table, we undid the fixes of the design review that live
+in the RTL, one at a time on a copy of the design at 3570796, and ran the
+tests that each row names with ``scripts/run_test.sh`` (seed 1, coverage
+counters off). These were deliberate faults in copies and never entered the
+design. Every test first passed on an unmodified copy, and a revert counted
+as caught only when its log held a failing check, a failed assertion or the
+watchdog, as for the mutants.
+
+Fifteen reverts ran and one did not build. Every test run against the moment
+scaling, the fetch gate, the credit return, the staged-address and
+queue-enable bits, the stream hold and the window discard caught it. The
+fetch gate, the credits and the staged-address reset were caught first by
+the design's own assertions. With assertion checking off at run time
+(``+verilator+noassert``) the testbench checks caught them as well, with a
+worst latency of 7,284 cycles and with four or more requests leaving a
+blocked queue where the credits allow three.
+
+A window size taken at the window end, or by the solver at its own start,
+passes ``iqc_top_w18``, because that run writes the new ``W`` only after the
+solver has taken it. Both fail ``iqc_top_corners``, which changes ``W`` in
+mid-window. The ``iqc`` case that writes ``W`` 0 to 6 cycles after the last
+sample of a window was added after these runs and was not run against the
+reverts. The issue periods of fault 3 do not build when reverted, because
+``hk_cov`` and ``hk_chol_chains`` refuse them at elaboration. With the
+``hk_cov`` check removed, ``top_proof`` caught the shorter covariance period
+at time zero. The mirror-pair schedule of fault 4, the split of fault 6 and
+the stage count of fault 10 have no small revert and were not undone. For
+fault 4 we ran a mirror step that writes only one of its two elements
+instead, and ``cov`` caught it.
+
 Vector files
 ------------
 
