@@ -106,22 +106,22 @@ targets.
 
 | Figure | Target | Measured | Commit | Make target |
 |---|---|---|---|---|
-| peak match over 500 trials, two targets half a beamwidth apart, 20 dB SNR, loading 0.01 | peak indices equal and powers within 0.5 dB in 95 % | 500 of 500, worst 0.057 dB | 54cea62 | `make test` (`top_accept`) |
-| latency, last row beat to record WLAST, records held by a full ring left out | 4,600 cycles | 3,777 to 3,846 cycles, bound 3,974 | 54cea62 | `make test` (`top_accept`, `top`) |
-| request period, full queue, 64-cycle memory, four reads | 4,800 cycles | 3,630 cycles | 54cea62 | `make test` (`top_accept`) |
-| records bit-exact against the model | all | 500 trials and the directed set, also under random backpressure | 54cea62 | `make test` (`top_accept`, `top`, `top_stress`) |
-| image rejection after correction, 2^16-sample windows | 45 dB | 53.6 to 63.7 dB on 16 channels, 1.528 and 30 degrees and a sweep from -35 to 35 degrees in 5-degree steps | 54cea62 | `make test` (`iqc_top`) |
-| lane results against SoftFloat `mulAdd` where one product is zero | all match | 1,000,000 of 1,000,000 | 54cea62 | `make test` (`cfma`) |
-| reciprocal and rsqrt correctly rounded | all | 25,268,655 results, full significand sweeps of the reciprocal at one exponent and of rsqrt at two, subnormal inputs and results by directed and random operands | 54cea62 | `make test` (`sfu`) |
-| line and branch coverage over `rtl/`, after exclusions | 90 % each | 100 % of lines (2,653) and of branches (1,056), every unit at 100 %, three branches of them reached only from power-up state (see Known issues) | 54cea62 | `make coverage` |
-| cover points of the test plan hit | all | 28 of 28, fewest hits 6 (`SnapCalSubnormalToNormal`) | 54cea62 | `make coverage` |
-| whole-top proof at proof size, one record per push, push order, latency bound | proved | unbounded, k-induction depth 8 | 54cea62 | `make formal` (`top_order`) |
+| peak match over 500 trials, two targets half a beamwidth apart, 20 dB SNR, loading 0.01 | peak indices equal and powers within 0.5 dB in 95 % | 500 of 500, worst 0.057 dB | b1a9a5b | `make test` (`top_accept`) |
+| latency, last row beat to record WLAST, records held by a full ring left out | 4,600 cycles | 3,777 to 3,846 cycles, bound 3,974 | b1a9a5b | `make test` (`top_accept`, `top`) |
+| request period, full queue, 64-cycle memory, four reads | 4,800 cycles | 3,630 cycles | b1a9a5b | `make test` (`top_accept`) |
+| records bit-exact against the model | all | 500 trials and the directed set, also under random backpressure | b1a9a5b | `make test` (`top_accept`, `top`, `top_stress`) |
+| image rejection after correction, 2^16-sample windows | 45 dB | 53.6 to 63.7 dB on 16 channels, 1.528 and 30 degrees and a sweep from -35 to 35 degrees in 5-degree steps | b1a9a5b | `make test` (`iqc_top`) |
+| lane results against SoftFloat `mulAdd` where one product is zero | all match | 1,000,000 of 1,000,000 | b1a9a5b | `make test` (`cfma`) |
+| reciprocal and rsqrt correctly rounded | all | 25,270,658 results, full significand sweeps of the reciprocal at one exponent and of rsqrt at two, subnormal inputs and results by directed and random operands | b1a9a5b | `make test` (`sfu`) |
+| line and branch coverage over `rtl/`, after exclusions | 90 % each | 100 % of lines (2,653) and of branches (1,056), every unit at 100 %, three branches of them reached only from power-up state (see Known issues) | b1a9a5b | `make coverage` |
+| cover points of the test plan hit | all | 28 of 28, fewest hits 6 (`SnapCalSubnormalToNormal`) | b1a9a5b | `make coverage` |
+| whole-top proof at proof size, one record per push, push order, latency bound | proved | unbounded, k-induction depth 8 | b1a9a5b | `make formal` (`top_order`) |
 | setup slack at 2,500 ps, slow corner, full design at production size | 0 ps or more | 208.1 ps after pre-placement buffering, 520.8 ps before it, 0 of 74,293 endpoints failing, 646,761 cells | 7bf41c1 | `make synth` |
 | netlists in Icarus from unknown state, records, stream beats and registers against the model | all | `two_stream`, `proof_requests`, `spec_macros`, `ctl_unit` and `regfile_macros` pass with no error (two-channel corrector stream through its first swap and 64 frames, 41,123 checks). `proof_stream` (16 channels) not run to the end (see Known issues). `production` passes on the `make synth` netlist of 7bf41c1 (reset and a register read, 4 checks) | 16f76ec, `production` 7bf41c1 | `make gates` |
 | control outputs known from the first clock edge in reset, at gate level | known | known on every edge of the six runs above | 16f76ec, `production` 7bf41c1 | `make gates` |
 | layouts routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | every design | not met, see Layout per unit | per design | `make pnr` |
 | time of `make lint elab test`, clean clone, 8 cores | 10 minutes | `make test` with the vectors 12.9 minutes (776 s) for the 42 tests of the list at 36e7d7c, with one unit layout on 3 of the cores alongside, lint and elaboration not timed alone, and not measured since on the present 48 tests | 36e7d7c | `make test` |
-| time of the whole CI command, clean clone, 8 cores | 30 minutes | 54.0 minutes (3,240 s) with `CORES=5`, beside a unit layout on 3 cores and `make synth` | 54cea62 | `.ci/run` (`make lint elab test coverage formal mutants`) |
+| time of the whole CI command, clean clone, 8 cores | 30 minutes | 55.4 minutes (3,324 s) with `CORES=4`, beside one or two unit layouts on 3 or 4 cores each | b1a9a5b | `.ci/run` (`make lint elab test coverage formal mutants`) |
 
 ## Layout per unit
 
@@ -141,7 +141,7 @@ Layout, gives the flow and the reason for each size.
 | `hk_ctl` | production | 24,135 | 279.5 ps | 53.8 ps | 372.8 ps | 4.5 ps | not timed | 0 | 5dbe996 | no |
 | `hk_sfu` | production | 40,477 | 637.5 ps | 55.6 ps | 1,087.6 ps | 1.1 ps | 829.8 ps, 15.7 ps | 0 | 7bf41c1 | yes |
 | `hk_spec` | production | 30,009 | 490.5 ps | 37.7 ps | 932.8 ps | -2.3 ps, 5 endpoints | 1,107.3 ps, 15.5 ps | 0 | 7bf41c1 | yes |
-| `hk_snap` | production | 51,121 | no complete run | | | | | | | |
+| `hk_snap` | production | 51,121 | no complete run: 3,685 router violations after three iterations of detailed routing | | | | | | 3570796 | yes |
 | `hk_iqc` | 2 of 16 channels | 21,097 | 23.9 ps | 50.7 ps | 220.0 ps | 6.5 ps | 1,068.1 ps, 15.6 ps | 0 | 2a6e968 | yes |
 | `hk_cfma` | 1 of 8 lanes | 30,065 | 284.9 ps | 64.6 ps | 919.7 ps | 7.3 ps | 1,297.9 ps, 14.5 ps | 0 | 37f5cb9 | yes |
 | `hk_cov` | 8-element subarray | 36,135 | 23.9 ps | 30.4 ps | 243.4 ps | 2.9 ps | not timed | 0 | 5dbe996 | no |
@@ -157,7 +157,7 @@ and memory are of our 8-core, 23 GB build machine.
 - `make pnr` is not met, because `hk_spec` and `hk_chol_subst` miss hold at BC (the next two lines), `hk_snap` has no complete layout, and the rows of `hk_ctl`, `hk_cov` and `hk_chol_factor` (5dbe996) predate the present RTL, the reset timing of unit layouts and the present port reference, margins and clock tree setting, and need a complete run (one takes 1 to 2 hours and up to 12 GB here, two at a time).
 - `hk_spec` misses hold at BC by 2.3 ps on 5 flops of the denominator register files after five layouts, because its data ports are referenced to a register clock about 15 ps earlier than the clock of the flops they feed, and the hold repair before routing keeps a margin of only 3 ps in this unit (implementation document, Hold repair and clock tree).
 - `hk_chol_subst` misses hold at BC by 0.1 ps on one mask pin of a Z file macro after four layouts, because that macro's clock arrives over a 32 ps wire from its clock buffer, later than the register that drives the pin.
-- `hk_snap` has no complete layout, because it needs about 16 GB and more than three hours, more than this machine has beside another layout.
+- `hk_snap` has no complete layout after two runs. The second, at 3570796 (the present RTL), left detailed routing with 3,685 violations after three iterations of about 21 minutes each (2,310 of them M2 end-of-line keep-out, then 490 M2 end-of-line and 379 metal spacing), at a peak of 16.8 GB, and was stopped so that two other units could be laid out; the first was still routing with 4,515 violations. Most are of the kind that pin access on M2 in dense placement gives, so a lower placement density for this unit is the next step; we did not locate them in the layout.
 - Corrected output after a coefficient swap is shown at gate level on two channels (`two_stream`) and not on 16, because the 16-channel stream `proof_stream` needs about 12 hours in Icarus beside two layouts (`make gates`, 27 minutes for its first 10,000 of 275,133 cycles), an estimated 8 to 9 hours alone, and no run has finished.
 - Paths between units are timed only before placement by `make synth`, because the units are laid out alone.
 - `hk_chol_subst` is simulated at its layout size alone (`chol_subst`), because `hk_chol_factor` does not build with four lanes at a 16-element subarray.
@@ -171,7 +171,7 @@ and memory are of our 8-core, 23 GB build machine.
 - Six terms of the Latency bound (calibration, forward-backward, column, special-function, spectrum and write cycles) and the lane drains after the last covariance and substitution issue are read from the design's package by the benches, because the specification names those terms without a figure (the benches check only that each drain is at least the six lane stages), and the unit benches `tb_ctl` and `tb_snap` still take the queue depth and the reads outstanding from the package, because only the top-level benches hold the required figures.
 - The interrupt race tests take the cycle of the event from `irq_o` (`top_registers`, `iqc_top_race`), `top_queue_race` checks push acceptance against STATUS only, and `top_ring_limits` accepts either outcome of a write across a reset, because those tests do not hold a cycle-exact expectation of their own.
 - A write response later than 64 cycles after WLAST breaks the specification's Latency bound, because the result writer has one record in flight.
-- The CI command took 54 minutes, above its half-hour aim, because `make formal` now holds cover tasks of about ten minutes and one that runs to its 900 s limit, and `make mutants` first runs its eight tests unmodified, on a machine shared with a layout and `make synth` (`.ci/run` at 54cea62, 28 minutes at d4eb729 before these).
+- The CI command took 55 minutes, above its half-hour aim, because `make formal` holds cover tasks of about ten minutes and one that runs to its 900 s limit, and `make mutants` first runs its eight tests unmodified, on a machine shared with unit layouts (`.ci/run` at b1a9a5b, 28 minutes at d4eb729 before these).
 - `make lint elab test` takes longer than its ten-minute aim, because `iqc_top_w18` alone runs for about ten minutes and its 2^18-frame window cannot be split.
 - Fewer comments of `rtl/` than the three quarters that the house style asks for are bare labels, because the rest explain hazards, schedules and timing choices.
 - The leading-zero count is written in nine places (`hk_cfma_lzc`, loops in `hk_cov_fadd`, `hk_cov_fmul`, `hk_cov_fb`, `hk_chol_factor`, `hk_spec` and the binary16 conversion of `hk_pkg`, a tree in `hk_snap_cal`, a function in `hk_sfu_recip`) and binary16 class tests are repeated outside `hk_pkg`, because sharing them changes units whose layout rows are of the present RTL.
