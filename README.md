@@ -138,7 +138,7 @@ Layout, gives the flow and the reason for each size.
 
 | Design | Layout size | Cells | WC setup | WC hold | BC setup | BC hold | Recovery, removal (worst corner) | Router DRC | Commit | Present |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `hk_ctl` | production | 24,135 | 279.5 ps | 53.8 ps | 372.8 ps | 4.5 ps | not timed | 0 | 5dbe996 | no |
+| `hk_ctl` | production | 24,464 | 273.5 ps | 48.2 ps | 369.9 ps | 5.7 ps | 1,007.9 ps, 10.6 ps | 0 | b1a9a5b | yes |
 | `hk_sfu` | production | 40,477 | 637.5 ps | 55.6 ps | 1,087.6 ps | 1.1 ps | 829.8 ps, 15.7 ps | 0 | 7bf41c1 | yes |
 | `hk_spec` | production | 30,009 | 490.5 ps | 37.7 ps | 932.8 ps | -2.3 ps, 5 endpoints | 1,107.3 ps, 15.5 ps | 0 | 7bf41c1 | yes |
 | `hk_snap` | production | 51,121 | no complete run: 3,685 router violations after three iterations of detailed routing | | | | | | 3570796 | yes |
@@ -154,7 +154,7 @@ Layout, gives the flow and the reason for each size.
 Each line is a check that is not met or not built, with its reason. Times
 and memory are of our 8-core, 23 GB build machine.
 
-- `make pnr` is not met, because `hk_spec` and `hk_chol_subst` miss hold at BC (the next two lines), `hk_snap` has no complete layout, and the rows of `hk_ctl`, `hk_cov` and `hk_chol_factor` (5dbe996) predate the present RTL, the reset timing of unit layouts and the present port reference, margins and clock tree setting, and need a complete run (one takes 1 to 2 hours and up to 12 GB here, two at a time).
+- `make pnr` is not met, because `hk_spec` and `hk_chol_subst` miss hold at BC (the next two lines), `hk_snap` has no complete layout, and the rows of `hk_cov` and `hk_chol_factor` (5dbe996) predate the present RTL, the reset timing of unit layouts and the present port reference, margins and clock tree setting, and need a complete run (one takes 1 to 2 hours and up to 12 GB on our 8-core, 23 GB build machine, two at a time).
 - `hk_spec` misses hold at BC by 2.3 ps on 5 flops of the denominator register files after five layouts, because its data ports are referenced to a register clock about 15 ps earlier than the clock of the flops they feed, and the hold repair before routing keeps a margin of only 3 ps in this unit (implementation document, Hold repair and clock tree).
 - `hk_chol_subst` misses hold at BC by 0.1 ps on one mask pin of a Z file macro after four layouts, because that macro's clock arrives over a 32 ps wire from its clock buffer, later than the register that drives the pin.
 - `hk_snap` has no complete layout after two runs. The second, at 3570796 (the present RTL), left detailed routing with 3,685 violations after three iterations of about 21 minutes each (2,310 of them M2 end-of-line keep-out, then 490 M2 end-of-line and 379 metal spacing), at a peak of 16.8 GB, and was stopped so that two other units could be laid out; the first was still routing with 4,515 violations. Most are of the kind that pin access on M2 in dense placement gives, so a lower placement density for this unit is the next step; we did not locate them in the layout.
