@@ -282,7 +282,8 @@ clock script is printed as not finished and fails the check. ``make pnr`` ends w
 
 A unit layout that finished took 44 to 150 minutes and 7 to 12 GB of memory
 on 3 or 4 cores (``NUM_CORES``, 4 by default) of our 8-core, 23 GB build
-machine. ``hk_snap`` needs about 16 GB and more than three hours.
+machine. ``hk_snap`` peaked at 16.8 GB in detailed routing, whose iterations
+took about 21 minutes each, and no run of it has finished.
 
 Gate-level simulation
 ---------------------
