@@ -156,7 +156,11 @@ module hk_ctl_regs
   logic     [                     31:0] rdata_q;
   logic                                 tab_read_q;
   logic     [                      1:0] tab_wait_q;
-  tab_req_t                             tab_q;
+  logic                                 tab_valid_q;
+  logic                                 tab_write_q;
+  tab_sel_e                             tab_req_sel_q;
+  logic     [        HK_TAB_ADDR_W-1:0] tab_addr_q;
+  logic     [                     31:0] tab_wdata_q;
 
   assign word       = paddr_i[HK_APB_ADDR_W-1:2];
   assign take       = psel_i && !xfer_q;
@@ -324,15 +328,15 @@ module hk_ctl_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      xfer_q     <= 1'b0;
-      ready_q    <= 1'b0;
-      slverr_q   <= 1'b0;
-      rdata_q    <= '0;
-      tab_read_q <= 1'b0;
-      tab_wait_q <= '0;
-      tab_q      <= '0;
+      xfer_q      <= 1'b0;
+      ready_q     <= 1'b0;
+      slverr_q    <= 1'b0;
+      rdata_q     <= '0;
+      tab_read_q  <= 1'b0;
+      tab_wait_q  <= '0;
+      tab_valid_q <= 1'b0;
     end else begin
-      tab_q.valid <= 1'b0;
+      tab_valid_q <= 1'b0;
       if (complete) begin
         xfer_q     <= 1'b0;
         ready_q    <= 1'b0;
@@ -345,13 +349,7 @@ module hk_ctl_regs
           slverr_q <= tab_err;
           rdata_q <= '0;
           tab_read_q <= !pwrite_i && !tab_err;
-          tab_q <= '{
-              valid: !tab_err,
-              write: pwrite_i,
-              sel: tab_sel_q,
-              addr: tab_index_q,
-              wdata: pwdata_i
-          };
+          tab_valid_q <= !tab_err;
         end else begin
           ready_q  <= 1'b1;
           slverr_q <= reg_error;
@@ -364,11 +362,31 @@ module hk_ctl_regs
     end
   end
 
+  // TABLE REQUEST FIELDS
+  // The steering table is kept through reset, and its RAM takes these fields
+  // at its pins without a register between. They have no reset, so that an
+  // asynchronous reset can only drop tab_valid_q and never moves the address,
+  // data or write select of a write in progress.
+  always_ff @(posedge clk_i) begin
+    if (take && is_tab) begin
+      tab_write_q   <= pwrite_i;
+      tab_req_sel_q <= tab_sel_q;
+      tab_addr_q    <= tab_index_q;
+      tab_wdata_q   <= pwdata_i;
+    end
+  end
+
   assign tab_word = (tab_sel_q == TAB_STEER) ? steer_rdata_i : cal_rdata_i;
   assign pready_o = ready_q;
   assign pslverr_o = ready_q && slverr_q;
   assign prdata_o = !ready_q ? '0 : (tab_read_q ? tab_word : rdata_q);
-  assign tab_o = tab_q;
+  assign tab_o = '{
+          valid: tab_valid_q,
+          write: tab_write_q,
+          sel: tab_req_sel_q,
+          addr: tab_addr_q,
+          wdata: tab_wdata_q
+      };
 
   // ---------------------------------------------------------------------------
   // PUSH
