@@ -62,10 +62,15 @@ Synthesis
 ---------
 
 ``make synth`` (``syn/run_synth.sh``) runs the flow's synthesis of the whole
-design at production size, with the slang front end and without abc. The
-synthesis is hierarchical and keeps each of the eight units a module of its
-own, so that cells are counted per unit. ``syn/sta.tcl`` then times the
-netlist at the slow corner, and the Yosys statistics of the run
+design at production size, with the slang front end. ``SYNTH_ARGS`` is
+``-noabc``, which only keeps the generic Yosys ``synth`` pass from running
+abc. The flow's script then maps the flops to ASAP7 cells with
+``dfflibmap`` and the logic with its own abc step (the flow's speed script,
+the slow-corner Liberty files and the 2,500 ps clock period), without
+mapping adders to full-adder cells first, since ``ADDER_MAP_FILE`` is left
+empty. The synthesis is hierarchical and keeps each of the eight units a
+module of its own, so that cells are counted per unit. ``syn/sta.tcl`` then
+times the netlist at the slow corner, and the Yosys statistics of the run
 (``synth_stat.txt``) give the cells of each unit.
 
 We time setup on data pins only. Recovery and removal are left out, because

@@ -126,8 +126,9 @@ Every transaction uses ID 0, INCR bursts of 16-byte beats (``arsize`` and
 ``HK_ROW_BURSTS`` bursts of ``HK_BURST_BEATS`` beats (``arlen`` 3 at
 production size) and at most four are outstanding. The manager keeps
 ``rready_o`` high while it has a read outstanding. Each record is one burst
-of two beats with every strobe set. The write data of a record may be
-offered before its address is accepted.
+of two beats with every strobe set. Row and ring addresses wrap modulo
+2^32. The write data of a record may be offered before its address is
+accepted.
 
 Reset
 ~~~~~
@@ -153,12 +154,13 @@ register returns zero.
 A transfer is decided in its setup cycle. A read returns the registers as
 they were in that cycle, the push rules and table refusals see the state of
 that cycle, and a write takes effect in the next cycle, the first cycle of
-the access phase. The rules below that speak of one cycle mean these cycles.
-An access phase whose setup phase fell in reset is decided in its first
-cycle and takes one wait state. So is a transfer whose access phase runs
-through a reset: it is decided again in the first cycle after reset, against
-the reset state of the registers. Bits outside a register's fields read as
-zero and ignore writes.
+the access phase. An event in cycle E shows in reads whose setup cycle is
+E+1 or later. The rules below that speak of one cycle mean these cycles. An
+access phase whose setup phase fell in reset is decided in its first cycle
+and takes one wait state (three for ``TAB_DATA``). So is a transfer whose
+access phase runs through a reset: it is decided again in the first cycle
+after reset, against the reset state of the registers. Bits outside a
+register's fields read as zero and ignore writes.
 
 .. list-table::
    :header-rows: 1
@@ -177,7 +179,7 @@ zero and ignore writes.
      - ``CTRL``
      - RW
      - 0
-     - bit 0 ``QUEUE_EN``
+     - bit 0 ``QUEUE_EN``, gates pushes only
    * - 0x008
      - ``STATUS``
      - RO
@@ -198,7 +200,7 @@ zero and ignore writes.
      - ``REQ_ADDR``
      - RW
      - 0
-     - row address to stage for the next push
+     - row address to stage for the next push, kept through a push
    * - 0x018
      - ``REQ_PUSH``
      - WO
@@ -250,12 +252,15 @@ zero and ignore writes.
      - ``IQC_CTRL``
      - RW
      - 0x00000e00
-     - bit 0 ``CORRECT_EN``, bit 1 ``ESTIMATE_EN``, bits 12:8 ``WLOG``
+     - bit 0 ``CORRECT_EN``, bit 1 ``ESTIMATE_EN``, bits 12:8 ``WLOG``. A
+       write applies from the sample on the ADC ports in its setup cycle.
    * - 0x044
      - ``IQC_STATUS``
      - RO
      - 0
-     - bit 0 coefficient set pending, bit 1 solver busy
+     - bit 0 coefficient set pending, bit 1 solver busy. Bit 1 is set from
+       the fifth cycle after a window's last sample is on the ADC ports
+       until its set becomes pending.
    * - 0x048
      - ``IQC_REJECT0``
      - RO
@@ -310,8 +315,10 @@ zero and ignore writes.
 
 The four counters wrap at 2^32. Reject reasons are 0 accepted, 1 zero
 variance, 2 gain out of range, 3 determinant not finite and positive, and 4
-phase out of range. A write of ``WLOG`` outside 14 to 18 completes with
-PSLVERR and changes nothing in ``IQC_CTRL``.
+phase out of range. The fields of ``IQC_REJECT0`` and ``IQC_REJECT1``
+change together, when a solved set becomes pending. A write of ``WLOG``
+outside 14 to 18 completes with PSLVERR and changes nothing in
+``IQC_CTRL``.
 
 A layout build with fewer than 16 channels keeps the same fields. The
 reject fields of absent channels read as zero, and while ``IQC_COEF_SEL``
@@ -374,7 +381,8 @@ Otherwise the write completes with PSLVERR, nothing is queued, ``PUSH_ERR``
 records every cause that applied, the ``PUSH_ERR`` interrupt bit is set and
 the staged address is kept, so the host can retry. Reset clears
 ``QUEUE_EN`` and the staged address, so a push that straddles a reset is
-refused.
+refused. A request leaves the queue in the cycle before the first ARVALID
+of its row.
 
 Results
 -------
@@ -426,6 +434,14 @@ repeatedly. An index outside the selected table gives PSLVERR without
 effect or advance. ``TAB_ADDR`` stays writable while requests are in flight,
 and only ``TAB_DATA`` accesses are refused then.
 
+A ``TAB_DATA`` write takes effect at the end of its first access cycle, so
+a reset that falls after that edge leaves a steering word written. A reset
+that falls within that cycle can leave the steering word being written
+undefined and changes no other steering word, and the calibration table is
+reset anyway. Either way a write whose access phase runs through a reset is
+decided again after the reset, writes calibration word 0, which the reset
+``TAB_ADDR`` selects, and completes without PSLVERR.
+
 Where requests meet
 -------------------
 
@@ -445,7 +461,8 @@ Where requests meet
      - the writer waits, and the next request waits for a result credit
        before its lane work
    * - ``RING_RD`` written in the cycle the writer checks for space
-     - the new value counts from the next cycle
+     - the new value counts from the next cycle. The writer checks for space
+       in the cycle before it offers a record.
    * - ``REQ_ADDR`` written while an address is staged
      - the new address replaces it
    * - a set solved in the cycle of a chirp-marked swap

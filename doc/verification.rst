@@ -161,14 +161,6 @@ below.
    * - a nonzero exact value that rounds to zero (``ADD`` with a large
        negative ``k``, ``Ld``, ``Fl``, a peak power)
      - the zero keeps the sign of the exact value, as IEEE 754 does
-   * - ``rh_j = H(r_j)`` overflows to infinity while ``r_j`` is finite
-       (``r_j`` of 65,520 or more, that is a pivot below about 2^-32)
-     - ``rl_j = RNE16(r_j - F(rh_j)) = -infinity`` by IEEE 754, so every
-       scaled element becomes NaN and the request sets ``lane_invalid``,
-       ``lane_nan`` and ``den_nan``
-   * - a pivot clamped to the floor ``2^-126``
-     - follows from the row above: a zero row, a negative or zero
-       ``lambda`` or a NaN load gives no peaks
    * - record flag bit 6
      - reserved and zero. No lane operation can overflow, because two
        binary16 products cannot lift a finite binary32 addend past the
