@@ -391,8 +391,9 @@ it is the number of records whose push found fewer than three free places.
        clock edge samples, with requests queued, in the lanes and a record
        held by WREADY, then requests after it bit for bit, and a reset
        falling in the access phase of a ``REQ_ADDR``, ``TAB_DATA`` and
-       ``REQ_PUSH`` write, whose completion must agree with its effect
-       (the specification leaves the response open)
+       ``REQ_PUSH`` write, decided again after the reset: the first two
+       complete without PSLVERR and take effect, the push is refused, and
+       each effect must agree with its response
    * - ``top_axi_order``
      - at production size, a subordinate that takes a record's address
        only after all its data and one that takes data only after the

@@ -372,12 +372,11 @@ module tb_top_ring_limits;
   // ---------------------------------------------------------------------------
   // rst_ni falls in the access phase of a transfer whose setup phase came
   // before it, and the host keeps the transfer on the bus. PREADY is low in
-  // reset (the environment checks every cycle), and the transfer must then
-  // complete. The specification does not say whether the block completes
-  // it with or without PSLVERR, so the test requires only that its
-  // response agrees with its effect: a write completed without PSLVERR
-  // has taken effect after the reset, and one completed with PSLVERR has
-  // none.
+  // reset (the environment checks every cycle). The transfer is decided
+  // again after the reset against the reset registers, so REQ_ADDR and
+  // TAB_DATA writes complete without PSLVERR and take effect, and a push
+  // is refused for the cleared QUEUE_EN and staged address. The checks
+  // below also require the effect to agree with the response.
   task automatic reset_in_access(input logic [11:0] addr, input logic [31:0] data,
                                  output logic error, output int unsigned waits);
     fork
@@ -413,6 +412,7 @@ module tb_top_ring_limits;
     env.fresh_block(9);
     row_addr = env.next_row_addr();
     reset_in_access(REG_REQ_ADDR, row_addr, error, waits);
+    env.check(!error, "REQ_ADDR write across a reset completes without PSLVERR");
     env.reg_expect(REG_REQ_ADDR, error ? 32'h0 : row_addr, 32'hffff_ffff, $sformatf(
                    "REQ_ADDR after a write across a reset with PSLVERR %0d", error));
     env.reg_expect(REG_STATUS, error ? 32'h0 : 32'(1 << STATUS_STAGED), 32'hffff_ffff, $sformatf(
@@ -422,6 +422,7 @@ module tb_top_ring_limits;
     env.fresh_block(9);
     env.reg_write(REG_TAB_ADDR, 32'h0);
     reset_in_access(REG_TAB_DATA, 32'h0000_4000, error, waits);
+    env.check(!error, "TAB_DATA write across a reset completes without PSLVERR");
     env.reg_expect(REG_TAB_ADDR, error ? 32'h0 : 32'h1, 32'hffff_ffff, $sformatf(
                    "TAB_ADDR after a TAB_DATA write across a reset with PSLVERR %0d", error));
     env.reg_write(REG_TAB_ADDR, 32'h0);
@@ -437,6 +438,7 @@ module tb_top_ring_limits;
     env.reg_write(REG_REQ_ADDR, row_addr);
     reset_in_access(REG_REQ_PUSH, {env.catalog[group[0]].lambda, env.catalog[group[0]].cell_idx},
                     error, waits);
+    env.check(error, "push across a reset is refused with PSLVERR");
     env.reg_expect(REG_REQ_TAG, error ? 32'h0 : 32'h1, 32'hffff_ffff, $sformatf(
                    "REQ_TAG after a push across a reset with PSLVERR %0d", error));
     env.reg_expect(REG_PUSH_ERR, error ? 32'hc : 32'h0, 32'hffff_ffff, $sformatf(

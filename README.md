@@ -169,7 +169,7 @@ and memory are of our 8-core, 23 GB build machine.
 - That a lane result depends only on its own operation is shown by simulation and not proved, because a bounded comparison of two lanes did not finish in ten minutes.
 - Below a diagonal loading of about 0.0005 a noiseless rank-two row overflows the clamped binary16 factor and its request returns NaN denominators and no peaks, and at 0.0001 the hit rate falls to 490 of 500, because the factor of a nearly singular covariance leaves the binary16 range (verification document, Precision study, runs of the study's loading option, not of a make target).
 - Six terms of the Latency bound (calibration, forward-backward, column, special-function, spectrum and write cycles) and the lane drains after the last covariance and substitution issue are read from the design's package by the benches, because the specification names those terms without a figure (the benches check only that each drain is at least the six lane stages), and the unit benches `tb_ctl` and `tb_snap` still take the queue depth and the reads outstanding from the package, because only the top-level benches hold the required figures.
-- The interrupt race tests take the cycle of the event from `irq_o` (`top_registers`, `iqc_top_race`), `top_queue_race` checks push acceptance against STATUS only, and `top_ring_limits` accepts either outcome of a write across a reset, because those tests do not hold a cycle-exact expectation of their own.
+- The interrupt race tests take the cycle of the event from `irq_o` (`top_registers`, `iqc_top_race`) and `top_queue_race` checks push acceptance against STATUS only, because those tests do not hold a cycle-exact expectation of their own.
 - A write response later than 64 cycles after WLAST breaks the specification's Latency bound, because the result writer has one record in flight.
 - The CI command took 55 minutes, above its half-hour aim, because `make formal` holds cover tasks of about ten minutes and one that runs to its 900 s limit, and `make mutants` first runs its eight tests unmodified, on a machine shared with unit layouts (`.ci/run` at b1a9a5b, 28 minutes at d4eb729 before these).
 - `make lint elab test` takes longer than its ten-minute aim, because `iqc_top_w18` alone runs for about ten minutes and its 2^18-frame window cannot be split.
