@@ -404,6 +404,20 @@ it is the number of records whose push found fewer than three free places.
        a full queue
        with every write response 64 cycles after its WLAST, the limit of
        the specification's Latency bound, all records against the model
+   * - ``top_table_reset``
+     - at production size, both tables loaded with distinct words and a
+       reset falling 30 ps before the edge that ends the first access cycle
+       of a ``TAB_DATA`` write to steering word 1,234 (bank 4), to steering
+       word 1,957 (every bank bit set) and to calibration word 45. From the
+       fall to that edge the address and data pins of every steering bank
+       must hold and their enables must not rise, which the bench watches
+       at the RAM instances. After the reset every steering word but the
+       one written must read as loaded, that word may hold any value, and
+       every calibration word must read 1 + 0i except word 0, which the
+       transfer, decided again after the reset, writes without PSLVERR.
+       A zero-delay simulation clears a register's bits at once, so only
+       the pin check can see a reset that clears address bits before the
+       enable
 
 Every design that ``make pnr`` lays out is simulated at its layout
 defines: ``hk_iqc`` by ``iqc_two``, ``hk_cfma`` by ``cfma_one``, ``hk_cov``
