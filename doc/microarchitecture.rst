@@ -21,9 +21,9 @@ Tables
 single-cycle ``valid`` with ``write``, ``sel``, the word index ``addr`` and
 ``wdata``. Index ranges are checked in ``hk_ctl``, which never issues an
 access outside a table. Only ``valid`` is cleared by reset. The other
-fields keep their value through a reset, because the steering banks take
-them at their pins and keep their contents through reset, so a reset can
-only drop the enable of a write. ``hk_snap`` answers ``TAB_CAL`` and
+fields have no reset and load with each APB transfer of ``TAB_DATA``,
+because the steering banks take them at their pins and keep their contents
+through reset, so a reset can only drop the enable of a write. ``hk_snap`` answers ``TAB_CAL`` and
 ``hk_spec`` answers ``TAB_STEER``. A read returns its word on ``cal_rdata_o`` or
 ``tab_rdata_o`` exactly ``HK_TAB_RD_LAT`` (2) cycles after the access, and
 the word is held until the next access. Accesses are refused in ``hk_ctl``
