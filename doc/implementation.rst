@@ -455,11 +455,10 @@ netlist, so the run does not cover their gates.
 Results
 ~~~~~~~
 
-The netlists below are of commit 16f76ec. Later commits change ``rtl/``
-only in assertions, comments and an elaboration check, none of which
-synthesis keeps. Each run was one ``make gates`` with ``GATES_RUNS``
-naming it, on a machine that ran two layouts beside it, so the times are
-long.
+Each run was one ``make gates`` with ``GATES_RUNS`` naming it, beside one
+or two unit layouts. The column Commit gives the commit of the netlist. The
+commits after 16f76ec change ``hk_spec`` and ``hk_chol_subst`` only in
+assertions, none of which synthesis keeps.
 
 .. list-table::
    :header-rows: 1
@@ -468,40 +467,51 @@ long.
      - Result
      - Cycles and checks
      - Wall time
+     - Commit
    * - ``two_stream``
      - pass
      - 41,823 cycles, 41,050 beats and 45 register reads equal to the
        model, 41,123 checks, control outputs known on every edge
-     - 759 s synthesis, 4,537 s simulation
+     - 330 s synthesis, 1,065 s simulation
+     - e1db7b6
    * - ``proof_requests``
      - pass
-     - 21,545 cycles, 59 of 59 records equal, 418 checks
-     - 3,298 s simulation
+     - 21,545 cycles, 59 of 59 records equal, 418 checks, control outputs
+       known on every edge
+     - 353 s synthesis, 768 s simulation
+     - e1db7b6
+   * - ``ctl_unit``
+     - pass
+     - 15,801 cycles, 87 popped requests and 87 records equal, 17,339
+       checks, control outputs known on every edge
+     - 25 s synthesis, 15 s simulation
+     - e1db7b6
+   * - ``production``
+     - pass, on the ``make synth`` netlist
+     - 41 cycles, a reset and one register read, 4 checks, control outputs
+       known on every edge
+     - 28 s compilation, 23 s simulation
+     - e1db7b6
    * - ``spec_macros``
      - pass
      - 10,650 cycles, 17,178 checks
      - 111 s
-   * - ``ctl_unit``
-     - pass
-     - 15,801 cycles, 87 popped requests equal, 17,339 checks
-     - 124 s
+     - 16f76ec
    * - ``regfile_macros``
      - pass
      - 63,740 cycles, 253,452 lane operations equal, 455,045 checks
      - 2,705 s
+     - 16f76ec
    * - ``rtl_stream``
-     - pass (commit d4eb729)
+     - pass
      - five initial states
      - minutes
+     - d4eb729
    * - ``proof_stream``
      - not finished
      - stopped past cycle 10,333 of 275,133 with no error
      - 27 minutes for the first 10,000 cycles
-   * - ``production``
-     - pass (``make synth`` netlist of commit 7bf41c1)
-     - 41 cycles, a reset and one register read, 4 checks, control outputs
-       known on every edge
-     - 65 s compilation, 1 s simulation
+     - 16f76ec
 
 In the two-channel stream channel 0 swaps to its solved coefficients and
 channel 1 is rejected, and the stream runs 64 frames past the swap. So the

@@ -116,9 +116,9 @@ targets.
 | line and branch coverage over `rtl/`, after exclusions | 90 % each | 100 % of lines (2,653) and of branches (1,056), every unit at 100 %, three branches of them reached only from power-up state (see Known issues) | b1a9a5b | `make coverage` |
 | cover points of the test plan hit | all | 28 of 28, fewest hits 6 (`SnapCalSubnormalToNormal`) | b1a9a5b | `make coverage` |
 | whole-top proof at proof size, one record per push, push order, latency bound | proved | unbounded, k-induction depth 8 | b1a9a5b | `make formal` (`top_order`) |
-| setup slack at 2,500 ps, slow corner, full design at production size | 0 ps or more | 208.1 ps after pre-placement buffering, 520.8 ps before it, 0 of 74,293 endpoints failing, 646,761 cells | 7bf41c1 | `make synth` |
-| netlists in Icarus from unknown state, records, stream beats and registers against the model | all | `two_stream`, `proof_requests`, `spec_macros`, `ctl_unit` and `regfile_macros` pass with no error (two-channel corrector stream through its first swap and 64 frames, 41,123 checks). `proof_stream` (16 channels) not run to the end (see Known issues). `production` passes on the `make synth` netlist of 7bf41c1 (reset and a register read, 4 checks) | 16f76ec, `production` 7bf41c1 | `make gates` |
-| control outputs known from the first clock edge in reset, at gate level | known | known on every edge of the six runs above | 16f76ec, `production` 7bf41c1 | `make gates` |
+| setup slack at 2,500 ps, slow corner, full design at production size | 0 ps or more | 395.1 ps after pre-placement buffering, 588.7 ps before it, 0 of 74,293 endpoints failing, 646,255 cells | e1db7b6 | `make synth` |
+| netlists in Icarus from unknown state, records, stream beats and registers against the model | all | `two_stream`, `proof_requests`, `ctl_unit`, `production`, `spec_macros` and `regfile_macros` pass with no error (two-channel corrector stream through its first swap and 64 frames, 41,123 checks; `production` on the `make synth` netlist, a reset and a register read, 4 checks). `proof_stream` (16 channels) not run to the end (see Known issues) | e1db7b6, `spec_macros` and `regfile_macros` 16f76ec | `make gates` |
+| control outputs known from the first clock edge in reset, at gate level | known | known on every edge of the six runs above | e1db7b6, `spec_macros` and `regfile_macros` 16f76ec | `make gates` |
 | layouts routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | every design | not met, see Layout per unit | per design | `make pnr` |
 | time of `make lint elab test`, clean clone, 8 cores | 10 minutes | `make test` with the vectors 12.9 minutes (776 s) for the 42 tests of the list at 36e7d7c, with one unit layout on 3 of the cores alongside, lint and elaboration not timed alone, and not measured since on the present 48 tests | 36e7d7c | `make test` |
 | time of the whole CI command, clean clone, 8 cores | 30 minutes | 55.4 minutes (3,324 s) with `CORES=4`, beside one or two unit layouts on 3 or 4 cores each | b1a9a5b | `.ci/run` (`make lint elab test coverage formal mutants`) |
@@ -138,7 +138,7 @@ Layout, gives the flow and the reason for each size.
 
 | Design | Layout size | Cells | WC setup | WC hold | BC setup | BC hold | Recovery, removal (worst corner) | Router DRC | Commit | Present |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `hk_ctl` | production | 24,464 | 273.5 ps | 48.2 ps | 369.9 ps | 5.7 ps | 1,007.9 ps, 10.6 ps | 0 | b1a9a5b | yes |
+| `hk_ctl` | production | 23,893 | 275.6 ps | 58.4 ps | 370.8 ps | 7.5 ps | 994.1 ps, 16.9 ps | 0 | e1db7b6 | yes |
 | `hk_sfu` | production | 40,477 | 637.5 ps | 55.6 ps | 1,087.6 ps | 1.1 ps | 829.8 ps, 15.7 ps | 0 | 7bf41c1 | yes |
 | `hk_spec` | production | 30,009 | 490.5 ps | 37.7 ps | 932.8 ps | -2.3 ps, 5 endpoints | 1,107.3 ps, 15.5 ps | 0 | 7bf41c1 | yes |
 | `hk_snap` | production | 51,121 | no complete run: 3,685 router violations after three iterations of detailed routing | | | | | | 3570796 | yes |
