@@ -418,6 +418,15 @@ it is the number of records whose push found fewer than three free places.
        A zero-delay simulation clears a register's bits at once, so only
        the pin check can see a reset that clears address bits before the
        enable
+   * - ``top_steer_read_reset``
+     - at production size, the steering table loaded with distinct words,
+       a catalog request pushed and a reset falling 30 ps before the edge
+       that ends its 1st, 200th and 256th (last) steering read cycle of
+       the substitution, each after a fresh reset and request. The bench
+       requires a steering bank enabled for a read in that cycle. From the
+       fall to that edge the address and data pins of every steering bank
+       must hold and their enables must not rise, and after the reset every
+       steering word must read as loaded
 
 Every design that ``make pnr`` lays out is simulated at its layout
 defines: ``hk_iqc`` by ``iqc_two``, ``hk_cfma`` by ``cfma_one``, ``hk_cov``

@@ -6,6 +6,7 @@ dv/tb/tb_top_axi_order.sv
 dv/tb/tb_top_corners.sv
 dv/tb/tb_top_stress.sv
 dv/tb/tb_top_table_reset.sv
+dv/tb/tb_top_steer_read_reset.sv
 dv/tb/tb_iqc_top.sv
 dv/tb/tb_iqc_top_corners.sv
 dv/tb/tb_iqc_top_w18.sv

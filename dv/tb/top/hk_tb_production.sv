@@ -9,6 +9,7 @@ module hk_tb_production;
   tb_top_corners u_top_corners ();
   tb_top_stress u_top_stress ();
   tb_top_table_reset u_top_table_reset ();
+  tb_top_steer_read_reset u_top_steer_read_reset ();
   tb_iqc_top u_iqc_top ();
   tb_iqc_top_corners u_iqc_top_corners ();
   tb_iqc_top_w18 u_iqc_top_w18 ();
@@ -44,6 +45,11 @@ module hk_tb_production;
   initial begin
     if (!chosen("top_table_reset")) @(never);
     u_top_table_reset.main();
+  end
+
+  initial begin
+    if (!chosen("top_steer_read_reset")) @(never);
+    u_top_steer_read_reset.main();
   end
 
   initial begin
