@@ -230,7 +230,11 @@ Steering reads
 
 ``hk_chol`` reads one address of every bank at once with ``steer_rd_en_o``
 and ``steer_rd_addr_o``. ``steer_rdata_i[l]`` holds bank ``l``'s word in
-the next cycle.
+the next cycle. ``steer_rd_sel_o`` switches the bank address pins from the
+table access to ``steer_rd_addr_o`` and is high in exactly the cycles of
+``steer_rd_en_o``. The select and the address come from registers without
+reset, so a reset that falls in a read drops only the enable and leaves the
+address pins of the banks as they were.
 
 Substitution lanes
 ------------------

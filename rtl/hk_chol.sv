@@ -22,6 +22,7 @@ module hk_chol
     input  f32_t                         sfu_res_i,
     // STEERING TABLE
     output logic                         steer_rd_en_o,
+    output logic                         steer_rd_sel_o,
     output logic       [HK_STEER_AW-1:0] steer_rd_addr_o,
     input  cf16_t      [   HK_LANES-1:0] steer_rdata_i,
     // DENOMINATORS
@@ -177,6 +178,7 @@ module hk_chol
       .factor_raddr_o (factor_raddr),
       .factor_rdata_i (factor_rdata),
       .steer_rd_en_o  (steer_rd_en_o),
+      .steer_rd_sel_o (steer_rd_sel_o),
       .steer_rd_addr_o(steer_rd_addr_o),
       .steer_rdata_i  (steer_rdata_i),
       .lane_op_o      (subst_op),

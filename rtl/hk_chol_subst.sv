@@ -17,6 +17,7 @@ module hk_chol_subst
     input  cf16_t                       factor_rdata_i,
     // STEERING TABLE
     output logic                        steer_rd_en_o,
+    output logic                        steer_rd_sel_o,
     output logic      [HK_STEER_AW-1:0] steer_rd_addr_o,
     input  cf16_t     [   HK_LANES-1:0] steer_rdata_i,
     // LANES
@@ -158,19 +159,38 @@ module hk_chol_subst
   // ---------------------------------------------------------------------------
   // READ STAGE
   // ---------------------------------------------------------------------------
-  logic               chain_valid;
-  logic [CHAIN_W-1:0] chain;
-  logic               first;
+  logic                   chain_valid;
+  logic [    CHAIN_W-1:0] chain;
+  logic                   first;
+  logic                   first_d;
+  logic                   steer_rd_en_d;
+  logic                   steer_rd_sel_q;
+  logic [HK_STEER_AW-1:0] steer_rd_addr_q;
 
   if (C < P) begin : g_idle_slots
-    assign chain_valid = run_q && pos_q < POS_W'(C);
+    assign chain_valid   = run_q && pos_q < POS_W'(C);
+    assign steer_rd_en_d = run_d && pos_d < POS_W'(C) && first_d;
   end else begin : g_no_idle_slots
-    assign chain_valid = run_q;
+    assign chain_valid   = run_q;
+    assign steer_rd_en_d = run_d && first_d;
   end
   assign chain = pos_q[CHAIN_W-1:0];
   assign first = (opc_q == LOP_NMACC && term_q == '0) || (opc_q == LOP_SCALE2 && row_q == '0);
+  assign first_d = (opc_d == LOP_NMACC && term_d == '0) || (opc_d == LOP_SCALE2 && row_d == '0);
   assign steer_rd_en_o = chain_valid && first;
-  assign steer_rd_addr_o = {chain, row_q};
+
+  // steering read pins
+  // The select and address have no reset and load the next cycle's read in
+  // every cycle. A reset then drops only the read enable and never moves the
+  // address pins of the steering banks, which keep their words through reset.
+  always_ff @(posedge clk_i) begin
+    steer_rd_sel_q  <= steer_rd_en_d;
+    steer_rd_addr_q <= {pos_d[CHAIN_W-1:0], row_d};
+  end
+
+  assign steer_rd_sel_o = steer_rd_sel_q;
+  assign steer_rd_addr_o = steer_rd_addr_q;
+
   assign factor_re_o = run_q && opc_q == LOP_NMACC && pos_q == '0;
   assign factor_raddr_o = factor_ptr_q;
 
@@ -280,6 +300,8 @@ module hk_chol_subst
   `HK_ASSERT(FactorReadAll, step_end && last_step |-> factor_ptr_q == FACTOR_AW'(UPPER))
   `HK_ASSERT(FactorReadInRange, factor_re_o |-> factor_ptr_q < FACTOR_AW'(UPPER))
   `HK_ASSERT(IssueBeforeRelease, run_q |-> phase_q < PHASE_W'(HK_SUB_ISSUE))
+  `HK_ASSERT(SteerSelectIsRead, steer_rd_sel_o == steer_rd_en_o)
+  `HK_ASSERT(SteerAddressIsStep, steer_rd_en_o |-> steer_rd_addr_o == {chain, row_q})
 
 `ifndef SYNTHESIS
   // slice step copies

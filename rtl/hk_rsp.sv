@@ -118,6 +118,7 @@ module hk_rsp
   store_req_t    [   HK_LANES-1:0] chol_store;
   cf32_t         [   HK_LANES-1:0] chol_store_rdata;
   logic                            steer_rd_en;
+  logic                            steer_rd_sel;
   logic          [HK_STEER_AW-1:0] steer_rd_addr;
   cf16_t         [   HK_LANES-1:0] steer_lane_rdata;
   logic                            den_valid;
@@ -288,6 +289,7 @@ module hk_rsp
       .sfu_res_valid_i(sfu_chol_valid),
       .sfu_res_i      (sfu_res),
       .steer_rd_en_o  (steer_rd_en),
+      .steer_rd_sel_o (steer_rd_sel),
       .steer_rd_addr_o(steer_rd_addr),
       .steer_rdata_i  (steer_lane_rdata),
       .den_valid_o    (den_valid),
@@ -304,6 +306,7 @@ module hk_rsp
       .tab_i          (tab_req),
       .tab_rdata_o    (steer_rdata),
       .steer_rd_en_i  (steer_rd_en),
+      .steer_rd_sel_i (steer_rd_sel),
       .steer_rd_addr_i(steer_rd_addr),
       .steer_rdata_o  (steer_lane_rdata),
       .den_valid_i    (den_valid),

@@ -9,6 +9,7 @@ module hk_spec
     output logic      [           31:0] tab_rdata_o,
     // STEERING READ FOR SUBSTITUTION
     input  logic                        steer_rd_en_i,
+    input  logic                        steer_rd_sel_i,
     input  logic      [HK_STEER_AW-1:0] steer_rd_addr_i,
     output cf16_t     [   HK_LANES-1:0] steer_rdata_o,
     // DENOMINATORS
@@ -58,7 +59,9 @@ module hk_spec
   // STEERING TABLE
   // ---------------------------------------------------------------------------
   // Word a*M+i sits in bank floor(a/C) at address (a mod C)*M+i, so the bank is
-  // the word index above the bank address.
+  // the word index above the bank address. The address pins switch on
+  // steer_rd_sel_i, a register without reset, because a reset must leave them
+  // as they are and drop only the enables.
   logic                      tab_hit;
   logic [  BANK_W-1:0]       tab_bank;
   logic [HK_LANES-1:0][31:0] bank_rdata;
@@ -79,8 +82,8 @@ module hk_spec
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .en_i   (steer_rd_en_i || (tab_hit && tab_bank == BANK_W'(BANK))),
-        .we_i   (tab_hit && tab_i.write && !steer_rd_en_i),
-        .addr_i (steer_rd_en_i ? steer_rd_addr_i : tab_i.addr[HK_STEER_AW-1:0]),
+        .we_i   (tab_hit && tab_i.write && !steer_rd_sel_i),
+        .addr_i (steer_rd_sel_i ? steer_rd_addr_i : tab_i.addr[HK_STEER_AW-1:0]),
         .wdata_i(tab_i.wdata),
         .rdata_o(bank_rdata[lane])
     );
@@ -302,6 +305,8 @@ module hk_spec
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   `HK_ASSERT(TableAndSteerApart, !(tab_hit && steer_rd_en_i))
+  `HK_ASSERT(SteerReadSelected, steer_rd_en_i |-> steer_rd_sel_i)
+  `HK_ASSERT(TableNotSelected, tab_hit |-> !steer_rd_sel_i)
   `HK_ASSERT(TableIndexInRange, tab_hit |-> 32'(tab_i.addr) < HK_STEER_WORDS)
   `HK_ASSERT(DenominatorsWhenIdle, den_valid_i |-> state_q == SPEC_IDLE || state_q == SPEC_COLLECT)
   `HK_ASSERT(RecordTiming, den_last_i |-> ##(HK_SPEC_CYCLES) res_valid_o)

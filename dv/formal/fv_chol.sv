@@ -36,6 +36,7 @@ module fv_chol
   logic                         lanes_release;
   sfu_req_t                     sfu_req;
   logic                         steer_rd_en;
+  logic                         steer_rd_sel;
   logic       [HK_STEER_AW-1:0] steer_rd_addr;
   logic                         den_valid;
   f32_t       [   HK_LANES-1:0] den;
@@ -59,6 +60,7 @@ module fv_chol
       .sfu_res_valid_i(sfu_res_valid_i),
       .sfu_res_i      (sfu_res_i),
       .steer_rd_en_o  (steer_rd_en),
+      .steer_rd_sel_o (steer_rd_sel),
       .steer_rd_addr_o(steer_rd_addr),
       .steer_rdata_i  (steer_rdata_i),
       .den_valid_o    (den_valid),

@@ -38,8 +38,9 @@ module tb_gates_spec;
   logic [    TAB_W-1:0] tab = '0;
   wire  [         31:0] tab_rdata;
   logic                 steer_rd_en = 1'b0;
+  logic                 steer_rd_sel = 1'b0;
   logic [          7:0] steer_rd_addr = '0;
-  wire  [         31:0] steer_rdata        [LANES];
+  wire  [         31:0] steer_rdata         [LANES];
   wire  [ LANES*32-1:0] steer_rdata_bus;
   logic                 den_valid = 1'b0;
   logic [ LANES*32-1:0] den = '0;
@@ -65,6 +66,7 @@ module tb_gates_spec;
       .tab_i          (tab),
       .tab_rdata_o    (tab_rdata),
       .steer_rd_en_i  (steer_rd_en),
+      .steer_rd_sel_i (steer_rd_sel),
       .steer_rd_addr_i(steer_rd_addr),
       .steer_rdata_o  (steer_rdata_bus),
       .den_valid_i    (den_valid),
@@ -313,6 +315,7 @@ module tb_gates_spec;
   task automatic idle_table();
     tab <= '0;
     steer_rd_en <= 1'b0;
+    steer_rd_sel <= 1'b0;
     steer_rd_addr <= '0;
   endtask
 
@@ -341,6 +344,7 @@ module tb_gates_spec;
   task automatic steer_read(input int unsigned address);
     @(posedge clk);
     steer_rd_en   <= 1'b1;
+    steer_rd_sel  <= 1'b1;
     steer_rd_addr <= 8'(address);
     @(posedge clk);
     idle_table();

@@ -58,6 +58,7 @@ module tb_gates_subst;
   wire  [  FACTOR_AW-1:0] factor_raddr;
   logic [           31:0] factor_rdata = 'x;
   wire                    steer_rd_en;
+  wire                    steer_rd_sel;
   wire  [   STEER_AW-1:0] steer_rd_addr;
   logic [   LANES*32-1:0] steer_rdata = 'x;
   wire  [ LANES*OP_W-1:0] lane_op_bus;
@@ -87,6 +88,7 @@ module tb_gates_subst;
       .factor_raddr_o (factor_raddr),
       .factor_rdata_i (factor_rdata),
       .steer_rd_en_o  (steer_rd_en),
+      .steer_rd_sel_o (steer_rd_sel),
       .steer_rd_addr_o(steer_rd_addr),
       .steer_rdata_i  (steer_rdata),
       .lane_op_o      (lane_op_bus),
@@ -100,11 +102,11 @@ module tb_gates_subst;
   // ---------------------------------------------------------------------------
   // CONTROL OUTPUTS
   // ---------------------------------------------------------------------------
-  wire [LANES+4:0] control;
+  wire [LANES+5:0] control;
 
-  assign control[4:0] = {lanes_release, factor_re, steer_rd_en, den_valid, den_last};
+  assign control[5:0] = {lanes_release, factor_re, steer_rd_sel, steer_rd_en, den_valid, den_last};
   for (genvar lane = 0; lane < LANES; lane++) begin : g_control
-    assign control[5+lane] = lane_op_bus[OP_W*lane+OP_W-1];
+    assign control[6+lane] = lane_op_bus[OP_W*lane+OP_W-1];
   end
 
   always @(negedge clk) begin
@@ -385,6 +387,8 @@ module tb_gates_subst;
       // steering
       check(steer_rd_en === want_read, $sformatf(
             "steer_rd_en_o %b, expected %b", steer_rd_en, want_read));
+      check(steer_rd_sel === want_read, $sformatf(
+            "steer_rd_sel_o %b, expected %b", steer_rd_sel, want_read));
       if (want_read && steer_rd_en === 1'b1) begin
         check(steer_rd_addr === STEER_AW'((int'(read_index) % PERIOD) * SUB_LEN + step_row(
               int'(read_index) / PERIOD)), $sformatf(

@@ -53,6 +53,7 @@ module tb_chol;
   logic sfu_res_valid;
   f32_t sfu_res;
   logic steer_rd_en;
+  logic steer_rd_sel;
   logic [HK_STEER_AW-1:0] steer_rd_addr;
   cf16_t [L-1:0] steer_rdata;
   logic den_valid;
@@ -83,6 +84,7 @@ module tb_chol;
       .factor_raddr_o (factor_raddr),
       .factor_rdata_i (factor_rdata),
       .steer_rd_en_o  (steer_rd_en),
+      .steer_rd_sel_o (steer_rd_sel),
       .steer_rd_addr_o(steer_rd_addr),
       .steer_rdata_i  (steer_rdata),
       .lane_op_o      (chol_op),
@@ -114,6 +116,7 @@ module tb_chol;
       .sfu_res_valid_i(sfu_res_valid),
       .sfu_res_i      (sfu_res),
       .steer_rd_en_o  (steer_rd_en),
+      .steer_rd_sel_o (steer_rd_sel),
       .steer_rd_addr_o(steer_rd_addr),
       .steer_rdata_i  (steer_rdata),
       .den_valid_o    (den_valid),
@@ -577,6 +580,8 @@ module tb_chol;
         check(tau >= longint'(HK_CHOL_CYCLES - 2) && tau < longint'(RELEASE_AT),
               "steering read outside the substitution");
       end
+      check(steer_rd_sel == steer_rd_en, $sformatf(
+            "steering select %b with read enable %b", steer_rd_sel, steer_rd_en));
 
       // release
       if (lanes_release) begin
@@ -641,7 +646,7 @@ module tb_chol;
         check(!chol_op[lane].valid && !store_req[lane].rd_en && !store_req[lane].wr_en,
               "activity outside a request");
       end
-      check(!sfu_req.valid && !lanes_release && !den_valid && !steer_rd_en,
+      check(!sfu_req.valid && !lanes_release && !den_valid && !steer_rd_en && !steer_rd_sel,
             "handshake outside a request");
     end
   end

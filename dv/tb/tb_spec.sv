@@ -18,6 +18,7 @@ module tb_spec;
   tab_req_t                    tab;
   logic      [           31:0] tab_rdata;
   logic                        steer_rd_en;
+  logic                        steer_rd_sel;
   logic      [HK_STEER_AW-1:0] steer_rd_addr;
   cf16_t     [          L-1:0] steer_rdata;
   logic                        den_valid;
@@ -37,6 +38,7 @@ module tb_spec;
       .tab_i          (tab),
       .tab_rdata_o    (tab_rdata),
       .steer_rd_en_i  (steer_rd_en),
+      .steer_rd_sel_i (steer_rd_sel),
       .steer_rd_addr_i(steer_rd_addr),
       .steer_rdata_o  (steer_rdata),
       .den_valid_i    (den_valid),
@@ -207,6 +209,7 @@ module tb_spec;
   task automatic idle_inputs();
     tab = '0;
     steer_rd_en = 1'b0;
+    steer_rd_sel = 1'b0;
     steer_rd_addr = '0;
   endtask
 
@@ -272,6 +275,7 @@ module tb_spec;
     for (int unsigned i = 0; i < 64; i++) begin
       addr = $urandom_range(0, DEPTH - 1);
       steer_rd_en = 1'b1;
+      steer_rd_sel = 1'b1;
       steer_rd_addr = HK_STEER_AW'(addr);
       @(negedge clk);
       idle_inputs();
