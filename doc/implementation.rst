@@ -456,9 +456,7 @@ Results
 ~~~~~~~
 
 Each run was one ``make gates`` with ``GATES_RUNS`` naming it, beside one
-or two unit layouts. The column Commit gives the commit of the netlist. The
-commits after 16f76ec change ``hk_spec`` and ``hk_chol_subst`` only in
-assertions, none of which synthesis keeps.
+or two unit layouts. The column Commit gives the commit of the netlist.
 
 .. list-table::
    :header-rows: 1
@@ -472,14 +470,14 @@ assertions, none of which synthesis keeps.
      - pass
      - 41,823 cycles, 41,050 beats and 45 register reads equal to the
        model, 41,123 checks, control outputs known on every edge
-     - 330 s synthesis, 1,065 s simulation
-     - e1db7b6
+     - 344 s synthesis, 1,272 s simulation
+     - ecb7d26
    * - ``proof_requests``
      - pass
      - 21,545 cycles, 59 of 59 records equal, 418 checks, control outputs
        known on every edge
-     - 353 s synthesis, 768 s simulation
-     - e1db7b6
+     - 370 s synthesis, 786 s simulation
+     - ecb7d26
    * - ``ctl_unit``
      - pass
      - 15,801 cycles, 87 popped requests and 87 records equal, 17,339
@@ -490,18 +488,20 @@ assertions, none of which synthesis keeps.
      - pass, on the ``make synth`` netlist
      - 41 cycles, a reset and one register read, 4 checks, control outputs
        known on every edge
-     - 28 s compilation, 23 s simulation
-     - e1db7b6
+     - 29 s compilation, 24 s simulation
+     - ecb7d26
    * - ``spec_macros``
      - pass
-     - 10,650 cycles, 17,178 checks
-     - 111 s
-     - 16f76ec
+     - 10,650 cycles, 27 of 27 records equal, 17,178 checks, control
+       outputs known on every edge
+     - 25 s synthesis, 14 s simulation
+     - ecb7d26
    * - ``regfile_macros``
      - pass
-     - 63,740 cycles, 253,452 lane operations equal, 455,045 checks
-     - 2,705 s
-     - 16f76ec
+     - 63,740 cycles, 253,452 lane operations equal, 518,779 checks,
+       control outputs known on every edge
+     - 30 s synthesis, 395 s simulation
+     - ecb7d26
    * - ``rtl_stream``
      - pass
      - five initial states

@@ -116,9 +116,9 @@ targets.
 | line and branch coverage over `rtl/`, after exclusions | 90 % each | 100 % of lines (2,653) and of branches (1,056), every unit at 100 %, three branches of them reached only from power-up state (see Known issues) | b1a9a5b | `make coverage` |
 | cover points of the test plan hit | all | 28 of 28, fewest hits 6 (`SnapCalSubnormalToNormal`) | b1a9a5b | `make coverage` |
 | whole-top proof at proof size, one record per push, push order, latency bound | proved | unbounded, k-induction depth 8 | b1a9a5b | `make formal` (`top_order`) |
-| setup slack at 2,500 ps, slow corner, full design at production size | 0 ps or more | 395.1 ps after pre-placement buffering, 588.7 ps before it, 0 of 74,293 endpoints failing, 646,255 cells | e1db7b6 | `make synth` |
-| netlists in Icarus from unknown state, records, stream beats and registers against the model | all | `two_stream`, `proof_requests`, `ctl_unit`, `production`, `spec_macros` and `regfile_macros` pass with no error (two-channel corrector stream through its first swap and 64 frames, 41,123 checks; `production` on the `make synth` netlist, a reset and a register read, 4 checks). `proof_stream` (16 channels) not run to the end (see Known issues) | e1db7b6, `spec_macros` and `regfile_macros` 16f76ec | `make gates` |
-| control outputs known from the first clock edge in reset, at gate level | known | known on every edge of the six runs above | e1db7b6, `spec_macros` and `regfile_macros` 16f76ec | `make gates` |
+| setup slack at 2,500 ps, slow corner, full design at production size | 0 ps or more | 395.1 ps after pre-placement buffering, 588.7 ps before it, 0 of 74,302 endpoints failing, 645,972 cells | ecb7d26 | `make synth` |
+| netlists in Icarus from unknown state, records, stream beats and registers against the model | all | `two_stream`, `proof_requests`, `ctl_unit`, `production`, `spec_macros` and `regfile_macros` pass with no error (two-channel corrector stream through its first swap and 64 frames, 41,123 checks; `production` on the `make synth` netlist, a reset and a register read, 4 checks). `proof_stream` (16 channels) not run to the end (see Known issues) | ecb7d26, `ctl_unit` e1db7b6 | `make gates` |
+| control outputs known from the first clock edge in reset, at gate level | known | known on every edge of the six runs above | ecb7d26, `ctl_unit` e1db7b6 | `make gates` |
 | layouts routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | every design | not met, see Layout per unit | per design | `make pnr` |
 | time of `make lint elab test`, clean clone, 8 cores | 10 minutes | `make test` with the vectors 12.9 minutes (776 s) for the 42 tests of the list at 36e7d7c, with one unit layout on 3 of the cores alongside, lint and elaboration not timed alone, and not measured since on the present 48 tests | 36e7d7c | `make test` |
 | time of the whole CI command, clean clone, 8 cores | 30 minutes | 55.4 minutes (3,324 s) with `CORES=4`, beside one or two unit layouts on 3 or 4 cores each | b1a9a5b | `.ci/run` (`make lint elab test coverage formal mutants`) |
