@@ -147,14 +147,14 @@ Layout, gives the flow and the reason for each size.
 | `hk_cov` | 8-element subarray | 36,135 | 38.4 ps | 38.8 ps | 217.8 ps | 4.4 ps | 793.9 ps, 15.1 ps | 0 | 1b2eb51 | yes |
 | `hk_chol_factor` | 8-element subarray | 34,378 | 85.7 ps | 59.4 ps | 810.0 ps | 7.2 ps | 850.4 ps, 17.7 ps | 0 | b1a9a5b | yes |
 | `hk_chol_subst` | 4 of 8 chain slices, 64 angles | 33,184 | 737.7 ps | 50.1 ps | 1,119.1 ps | -0.1 ps, 1 endpoint | 896.8 ps, 24.1 ps | 0 | 2a6e968 | no |
-| `hk_chol` | proof size | 26,752 | 259.0 ps | 54.5 ps | 889.5 ps | 5.0 ps | 916.3 ps, 19.7 ps | 0 | 7bf41c1 | no |
+| `hk_chol` | proof size | 26,828 | 265.8 ps | 57.9 ps | 904.6 ps | 4.3 ps | 746.0 ps, 16.3 ps | 0 | ecb7d26 | yes |
 
 ## Known issues
 
 Each line is a check that is not met or not built, with its reason. Times
 and memory are of our 8-core, 23 GB build machine.
 
-- `make pnr` is not met, because `hk_spec` and `hk_chol_subst` miss hold at BC (the next two lines), `hk_snap` has no complete layout, and the rows of `hk_spec`, `hk_chol_subst` and `hk_chol` predate the steering read select of ecb7d26 and need a complete run each (one takes 1 to 2 hours and up to 12 GB, two at a time).
+- `make pnr` is not met, because `hk_spec` and `hk_chol_subst` miss hold at BC (the next two lines), `hk_snap` has no complete layout, and the rows of `hk_spec` and `hk_chol_subst` predate the steering read select of ecb7d26 and need a complete run each (one takes 1 to 2 hours and up to 12 GB, two at a time).
 - `hk_spec` misses hold at BC by 2.3 ps on 5 flops of the denominator register files after five layouts, because its data ports are referenced to a register clock about 15 ps earlier than the clock of the flops they feed, and the hold repair before routing keeps a margin of only 3 ps in this unit (implementation document, Hold repair and clock tree).
 - `hk_chol_subst` misses hold at BC by 0.1 ps on one mask pin of a Z file macro after four layouts, because that macro's clock arrives over a 32 ps wire from its clock buffer, later than the register that drives the pin.
 - `hk_snap` has no complete layout after two runs. The second, at 3570796 (the present RTL), left detailed routing with 3,685 violations after three iterations of about 21 minutes each (2,310 of them M2 end-of-line keep-out, then 490 M2 end-of-line and 379 metal spacing), at a peak of 16.8 GB, and was stopped so that two other units could be laid out; the first was still routing with 4,515 violations. Most are of the kind that pin access on M2 in dense placement gives, so a lower placement density for this unit is the next step; we did not locate them in the layout.
