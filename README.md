@@ -106,22 +106,22 @@ targets.
 
 | Figure | Target | Measured | Commit | Make target |
 |---|---|---|---|---|
-| peak match over 500 trials, two targets half a beamwidth apart, 20 dB SNR, loading 0.01 | peak indices equal and powers within 0.5 dB in 95 % | 500 of 500, worst 0.057 dB | b1a9a5b | `make test` (`top_accept`) |
-| latency, last row beat to record WLAST, records held by a full ring left out | 4,600 cycles | 3,777 to 3,846 cycles, bound 3,974 | b1a9a5b | `make test` (`top_accept`, `top`) |
-| request period, full queue, 64-cycle memory, four reads | 4,800 cycles | 3,630 cycles | b1a9a5b | `make test` (`top_accept`) |
-| records bit-exact against the model | all | 500 trials and the directed set, also under random backpressure | b1a9a5b | `make test` (`top_accept`, `top`, `top_stress`) |
-| image rejection after correction, 2^16-sample windows | 45 dB | 53.6 to 63.7 dB on 16 channels, 1.528 and 30 degrees and a sweep from -35 to 35 degrees in 5-degree steps | b1a9a5b | `make test` (`iqc_top`) |
-| lane results against SoftFloat `mulAdd` where one product is zero | all match | 1,000,000 of 1,000,000 | b1a9a5b | `make test` (`cfma`) |
-| reciprocal and rsqrt correctly rounded | all | 25,270,658 results, full significand sweeps of the reciprocal at one exponent and of rsqrt at two, subnormal inputs and results by directed and random operands | b1a9a5b | `make test` (`sfu`) |
-| line and branch coverage over `rtl/`, after exclusions | 90 % each | 100 % of lines (2,653) and of branches (1,056), every unit at 100 %, three branches of them reached only from power-up state (see Known issues) | b1a9a5b | `make coverage` |
-| cover points of the test plan hit | all | 28 of 28, fewest hits 6 (`SnapCalSubnormalToNormal`) | b1a9a5b | `make coverage` |
-| whole-top proof at proof size, one record per push, push order, latency bound | proved | unbounded, k-induction depth 8 | b1a9a5b | `make formal` (`top_order`) |
+| peak match over 500 trials, two targets half a beamwidth apart, 20 dB SNR, loading 0.01 | peak indices equal and powers within 0.5 dB in 95 % | 500 of 500, worst 0.057 dB | ecb7d26 | `make test` (`top_accept`) |
+| latency, last row beat to record WLAST, records held by a full ring left out | 4,600 cycles | 3,777 to 3,846 cycles, bound 3,974 | ecb7d26 | `make test` (`top_accept`, `top`) |
+| request period, full queue, 64-cycle memory, four reads | 4,800 cycles | 3,630 cycles | ecb7d26 | `make test` (`top_accept`) |
+| records bit-exact against the model | all | 500 trials and the directed set, also under random backpressure | ecb7d26 | `make test` (`top_accept`, `top`, `top_stress`) |
+| image rejection after correction, 2^16-sample windows | 45 dB | 53.6 to 63.7 dB on 16 channels, 1.528 and 30 degrees and a sweep from -35 to 35 degrees in 5-degree steps | ecb7d26 | `make test` (`iqc_top`) |
+| lane results against SoftFloat `mulAdd` where one product is zero | all match | 1,000,000 of 1,000,000 | ecb7d26 | `make test` (`cfma`) |
+| reciprocal and rsqrt correctly rounded | all | 25,270,658 results, full significand sweeps of the reciprocal at one exponent and of rsqrt at two, subnormal inputs and results by directed and random operands | ecb7d26 | `make test` (`sfu`) |
+| line and branch coverage over `rtl/`, after exclusions | 90 % each | 100 % of lines (2,658) and of branches (1,058), every unit at 100 %, three branches of them reached only from power-up state (see Known issues) | ecb7d26 | `make coverage` |
+| cover points of the test plan hit | all | 28 of 28, fewest hits 6 (`SnapCalSubnormalToNormal`) | ecb7d26 | `make coverage` |
+| whole-top proof at proof size, one record per push, push order, latency bound | proved | unbounded, k-induction depth 8 | ecb7d26 | `make formal` (`top_order`) |
 | setup slack at 2,500 ps, slow corner, full design at production size | 0 ps or more | 395.1 ps after pre-placement buffering, 588.7 ps before it, 0 of 74,302 endpoints failing, 645,972 cells | ecb7d26 | `make synth` |
 | netlists in Icarus from unknown state, records, stream beats and registers against the model | all | `two_stream`, `proof_requests`, `ctl_unit`, `production`, `spec_macros` and `regfile_macros` pass with no error (two-channel corrector stream through its first swap and 64 frames, 41,123 checks; `production` on the `make synth` netlist, a reset and a register read, 4 checks). `proof_stream` (16 channels) not run to the end (see Known issues) | ecb7d26, `ctl_unit` e1db7b6 | `make gates` |
 | control outputs known from the first clock edge in reset, at gate level | known | known on every edge of the six runs above | ecb7d26, `ctl_unit` e1db7b6 | `make gates` |
 | layouts routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | every design | not met, see Layout per unit | per design | `make pnr` |
 | time of `make lint elab test`, clean clone, 8 cores | 10 minutes | `make test` with the vectors 12.9 minutes (776 s) for the 42 tests of the list at 36e7d7c, with one unit layout on 3 of the cores alongside, lint and elaboration not timed alone, and not measured since on the present 48 tests | 36e7d7c | `make test` |
-| time of the whole CI command, clean clone, 8 cores | 30 minutes | 55.4 minutes (3,324 s) with `CORES=4`, beside one or two unit layouts on 3 or 4 cores each | b1a9a5b | `.ci/run` (`make lint elab test coverage formal mutants`) |
+| time of the whole CI command, clean clone, 8 cores | 30 minutes | 37.0 minutes (2,217 s) with `CORES=3`, beside two unit layouts on 3 cores each | ecb7d26 | `.ci/run` (`make lint elab test coverage formal mutants`) |
 
 ## Layout per unit
 
@@ -172,7 +172,7 @@ and memory are of our 8-core, 23 GB build machine.
 - Six terms of the Latency bound (calibration, forward-backward, column, special-function, spectrum and write cycles) and the lane drains after the last covariance and substitution issue are read from the design's package by the benches, because the specification names those terms without a figure (the benches check only that each drain is at least the six lane stages), and the unit benches `tb_ctl` and `tb_snap` still take the queue depth and the reads outstanding from the package, because only the top-level benches hold the required figures.
 - The interrupt race tests take the cycle of the event from `irq_o` (`top_registers`, `iqc_top_race`) and `top_queue_race` checks push acceptance against STATUS only, because those tests do not hold a cycle-exact expectation of their own.
 - A write response later than 64 cycles after WLAST breaks the specification's Latency bound, because the result writer has one record in flight.
-- The CI command took 55 minutes, above its half-hour aim, because `make formal` holds cover tasks of about ten minutes and one that runs to its 900 s limit, and `make mutants` first runs its eight tests unmodified, on a machine shared with unit layouts (`.ci/run` at b1a9a5b, 28 minutes at d4eb729 before these).
+- The CI command took 37 minutes, above its half-hour aim, because `make formal` holds cover tasks of about five minutes and one that runs to its 900 s limit, and `make mutants` first runs its eight tests unmodified, on a machine shared with two unit layouts (`.ci/run` at ecb7d26 with `CORES=3`).
 - `make lint elab test` takes longer than its ten-minute aim, because `iqc_top_w18` alone runs for about ten minutes and its 2^18-frame window cannot be split.
 - Fewer comments of `rtl/` than the three quarters that the house style asks for are bare labels, because the rest explain hazards, schedules and timing choices.
 - The leading-zero count is written in nine places (`hk_cfma_lzc`, loops in `hk_cov_fadd`, `hk_cov_fmul`, `hk_cov_fb`, `hk_chol_factor`, `hk_spec` and the binary16 conversion of `hk_pkg`, a tree in `hk_snap_cal`, a function in `hk_sfu_recip`) and binary16 class tests are repeated outside `hk_pkg`, because sharing them changes units whose layout rows are of the present RTL.
