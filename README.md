@@ -140,7 +140,7 @@ Layout, gives the flow and the reason for each size.
 |---|---|---|---|---|---|---|---|---|---|---|
 | `hk_ctl` | production | 23,893 | 275.6 ps | 58.4 ps | 370.8 ps | 7.5 ps | 994.1 ps, 16.9 ps | 0 | e1db7b6 | yes |
 | `hk_sfu` | production | 40,477 | 637.5 ps | 55.6 ps | 1,087.6 ps | 1.1 ps | 829.8 ps, 15.7 ps | 0 | 7bf41c1 | yes |
-| `hk_spec` | production | 30,009 | 490.5 ps | 37.7 ps | 932.8 ps | -2.3 ps, 5 endpoints | 1,107.3 ps, 15.5 ps | 0 | 7bf41c1 | no |
+| `hk_spec` | production | 30,008 | 421.6 ps | 34.6 ps | 913.4 ps | -14.0 ps, 9 endpoints | 1,078.5 ps, 16.2 ps | 0 | ecb7d26 | yes |
 | `hk_snap` | production | 51,121 | no complete run: 3,685 router violations after three iterations of detailed routing | | | | | | 3570796 | yes |
 | `hk_iqc` | 2 of 16 channels | 21,097 | 23.9 ps | 50.7 ps | 220.0 ps | 6.5 ps | 1,068.1 ps, 15.6 ps | 0 | 2a6e968 | yes |
 | `hk_cfma` | 1 of 8 lanes | 30,065 | 284.9 ps | 64.6 ps | 919.7 ps | 7.3 ps | 1,297.9 ps, 14.5 ps | 0 | 37f5cb9 | yes |
@@ -154,8 +154,8 @@ Layout, gives the flow and the reason for each size.
 Each line is a check that is not met or not built, with its reason. Times
 and memory are of our 8-core, 23 GB build machine.
 
-- `make pnr` is not met, because `hk_spec` and `hk_chol_subst` miss hold at BC (the next two lines), `hk_snap` has no complete layout, and the rows of `hk_spec` and `hk_chol_subst` predate the steering read select of ecb7d26 and need a complete run each (one takes 1 to 2 hours and up to 12 GB, two at a time).
-- `hk_spec` misses hold at BC by 2.3 ps on 5 flops of the denominator register files after five layouts, because its data ports are referenced to a register clock about 15 ps earlier than the clock of the flops they feed, and the hold repair before routing keeps a margin of only 3 ps in this unit (implementation document, Hold repair and clock tree).
+- `make pnr` is not met, because `hk_spec` and `hk_chol_subst` miss hold at BC (the next two lines), `hk_snap` has no complete layout, and the row of `hk_chol_subst` predates the steering read select of ecb7d26 and needs a complete run (one takes 1 to 2 hours and up to 12 GB, two at a time).
+- `hk_spec` misses hold at BC by 14.0 ps on 9 endpoints after six layouts (-2.3 ps at 7bf41c1, -1.8 ps at 69b2105, both before the present RTL), because the table write data and address ports feed the RAM macros of all eight banks and are referenced to the clock of the bank 0 macro, while the macro that the worst path reaches (bank 2, write data bit 28) sees its clock 25 ps later, and the unit layout cannot place the neighbour's register on the same clock branch (implementation document, Hold repair and clock tree).
 - `hk_chol_subst` misses hold at BC by 0.1 ps on one mask pin of a Z file macro after four layouts, because that macro's clock arrives over a 32 ps wire from its clock buffer, later than the register that drives the pin.
 - `hk_snap` has no complete layout after two runs. The second, at 3570796 (the present RTL), left detailed routing with 3,685 violations after three iterations of about 21 minutes each (2,310 of them M2 end-of-line keep-out, then 490 M2 end-of-line and 379 metal spacing), at a peak of 16.8 GB, and was stopped so that two other units could be laid out; the first was still routing with 4,515 violations. Most are of the kind that pin access on M2 in dense placement gives, so a lower placement density for this unit is the next step; we did not locate them in the layout.
 - Three rows of the mutant table (9, 11, 14) change a line whose text stands more than once in its file, so an edit above the line moves the fault to another place unless the row's line number is followed, because the table keeps only the line number and the text of each row.
