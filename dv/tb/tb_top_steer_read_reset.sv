@@ -32,42 +32,6 @@ module tb_top_steer_read_reset;
                    "TAB_ADDR after the steering table load");
   endtask
 
-  // Only reads were cut, so every steering word must read as loaded.
-  task automatic read_steering(input string what);
-    int unsigned mismatches;
-    env.reg_write(REG_TAB_ADDR, 32'h0001_0000);
-    mismatches = 0;
-    for (int unsigned k = 0; k < HK_STEER_WORDS; k++) begin
-      logic [31:0] data;
-      env.reg_read(REG_TAB_DATA, data);
-      if (data !== steer_copy[k]) begin
-        mismatches++;
-        if (mismatches <= ReportLimit) begin
-          env.check(1'b0, $sformatf(
-                    "%s: steering word %0d (bank %0d, address %h) reads %h, loaded %h",
-                    what,
-                    k,
-                    bank_of(
-                        k
-                    ),
-                    bank_addr_of(
-                        k
-                    ),
-                    data,
-                    steer_copy[k]
-                    ));
-        end
-      end
-    end
-    env.check(mismatches == 0, $sformatf(
-              "%s: %0d of %0d steering words kept through the reset, %0d changed",
-              what,
-              HK_STEER_WORDS - mismatches,
-              HK_STEER_WORDS,
-              mismatches
-              ));
-  endtask
-
   // ---------------------------------------------------------------------------
   // RESET IN A STEERING READ OF THE SUBSTITUTION
   // ---------------------------------------------------------------------------
@@ -158,7 +122,7 @@ module tb_top_steer_read_reset;
     env.request_epoch();
     env.check(dropped == 1, $sformatf("%s abandoned %0d of 1 expected record", what, dropped));
 
-    read_steering(what);
+    read_steering(1'b0, 0, '0, what);
   endtask
 
   // ---------------------------------------------------------------------------

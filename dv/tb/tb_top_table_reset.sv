@@ -36,58 +36,6 @@ module tb_top_table_reset;
     env.reg_expect(REG_TAB_ADDR, 32'(HK_ROW_LEN), 32'hffff_ffff, "TAB_ADDR after the table loads");
   endtask
 
-  // Every steering word must read as loaded, except the word whose write
-  // the reset cut. The interface leaves that word undefined, so it may hold
-  // the old word, the new word or any other, and is only noted.
-  task automatic read_steering(input bit cut_in_steering, input int unsigned cut_index,
-                               input logic [31:0] cut_word, input string what);
-    int unsigned mismatches;
-    env.reg_write(REG_TAB_ADDR, 32'h0001_0000);
-    mismatches = 0;
-    for (int unsigned k = 0; k < HK_STEER_WORDS; k++) begin
-      logic [31:0] data;
-      env.reg_read(REG_TAB_DATA, data);
-      if (cut_in_steering && k == cut_index) begin
-        env.note($sformatf(
-                 "%s: steering word %0d reads %h, %s (old %h, new %h), any value accepted",
-                 what,
-                 k,
-                 data,
-                 data == steer_copy[k] ? "the old word" : data == cut_word ? "the new word" :
-                     "neither word",
-                 steer_copy[k],
-                 cut_word
-                 ));
-        continue;
-      end
-      if (data !== steer_copy[k]) begin
-        mismatches++;
-        if (mismatches <= ReportLimit) begin
-          env.check(1'b0, $sformatf(
-                    "%s: steering word %0d (bank %0d, address %h) reads %h, loaded %h",
-                    what,
-                    k,
-                    bank_of(
-                        k
-                    ),
-                    bank_addr_of(
-                        k
-                    ),
-                    data,
-                    steer_copy[k]
-                    ));
-        end
-      end
-    end
-    env.check(mismatches == 0, $sformatf(
-              "%s: %0d of %0d steering words kept through the reset, %0d changed",
-              what,
-              HK_STEER_WORDS - mismatches - (cut_in_steering ? 1 : 0),
-              HK_STEER_WORDS - (cut_in_steering ? 1 : 0),
-              mismatches
-              ));
-  endtask
-
   // Reset returns every calibration word to 1 + 0i, and the cut transfer
   // then writes its word to calibration word 0.
   task automatic read_calibration(input logic [31:0] cut_word, input string what);
