@@ -164,6 +164,7 @@ module hk_chol_subst
   logic                   first;
   logic                   first_d;
   logic                   steer_rd_en_d;
+  logic                   steer_rd_en_q;
   logic                   steer_rd_sel_q;
   logic [HK_STEER_AW-1:0] steer_rd_addr_q;
 
@@ -177,12 +178,22 @@ module hk_chol_subst
   assign chain = pos_q[CHAIN_W-1:0];
   assign first = (opc_q == LOP_NMACC && term_q == '0) || (opc_q == LOP_SCALE2 && row_q == '0);
   assign first_d = (opc_d == LOP_NMACC && term_d == '0) || (opc_d == LOP_SCALE2 && row_d == '0);
-  assign steer_rd_en_o = chain_valid && first;
+  assign steer_rd_en_o = steer_rd_en_q;
 
   // steering read pins
-  // The select and address have no reset and load the next cycle's read in
-  // every cycle. A reset then drops only the read enable and never moves the
-  // address pins of the steering banks, which keep their words through reset.
+  // The read enable is one flop, so a reset can only make it fall, while the
+  // step flops it is decoded from clear at different moments. The select and
+  // address have no reset and load the next cycle's read in every cycle, so a
+  // reset never moves the address pins of the steering banks, which keep
+  // their words through reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      steer_rd_en_q <= 1'b0;
+    end else begin
+      steer_rd_en_q <= steer_rd_en_d;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     steer_rd_sel_q  <= steer_rd_en_d;
     steer_rd_addr_q <= {pos_d[CHAIN_W-1:0], row_d};
@@ -300,6 +311,7 @@ module hk_chol_subst
   `HK_ASSERT(FactorReadAll, step_end && last_step |-> factor_ptr_q == FACTOR_AW'(UPPER))
   `HK_ASSERT(FactorReadInRange, factor_re_o |-> factor_ptr_q < FACTOR_AW'(UPPER))
   `HK_ASSERT(IssueBeforeRelease, run_q |-> phase_q < PHASE_W'(HK_SUB_ISSUE))
+  `HK_ASSERT(SteerReadIsStep, steer_rd_en_o == (chain_valid && first))
   `HK_ASSERT(SteerSelectIsRead, steer_rd_sel_o == steer_rd_en_o)
   `HK_ASSERT(SteerAddressIsStep, steer_rd_en_o |-> steer_rd_addr_o == {chain, row_q})
 

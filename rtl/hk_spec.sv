@@ -60,8 +60,9 @@ module hk_spec
   // ---------------------------------------------------------------------------
   // Word a*M+i sits in bank floor(a/C) at address (a mod C)*M+i, so the bank is
   // the word index above the bank address. The address pins switch on
-  // steer_rd_sel_i, a register without reset, because a reset must leave them
-  // as they are and drop only the enables.
+  // steer_rd_sel_i, and the write select leaves out the table valid, so that
+  // every pin but the enables comes from registers without reset. A reset
+  // must leave them as they are and drop only the enables.
   logic                      tab_hit;
   logic [  BANK_W-1:0]       tab_bank;
   logic [HK_LANES-1:0][31:0] bank_rdata;
@@ -82,7 +83,7 @@ module hk_spec
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .en_i   (steer_rd_en_i || (tab_hit && tab_bank == BANK_W'(BANK))),
-        .we_i   (tab_hit && tab_i.write && !steer_rd_sel_i),
+        .we_i   (tab_i.write && tab_i.sel == TAB_STEER && !steer_rd_sel_i),
         .addr_i (steer_rd_sel_i ? steer_rd_addr_i : tab_i.addr[HK_STEER_AW-1:0]),
         .wdata_i(tab_i.wdata),
         .rdata_o(bank_rdata[lane])
