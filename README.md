@@ -116,9 +116,9 @@ targets.
 | line and branch coverage over `rtl/`, after exclusions | 90 % each | 100 % of lines (2,658) and of branches (1,058), every unit at 100 %, three branches of them reached only from power-up state (see Known issues) | ecb7d26 | `make coverage` |
 | cover points of the test plan hit | all | 28 of 28, fewest hits 6 (`SnapCalSubnormalToNormal`) | ecb7d26 | `make coverage` |
 | whole-top proof at proof size, one record per push, push order, latency bound | proved | unbounded, k-induction depth 8 | ecb7d26 | `make formal` (`top_order`) |
-| setup slack at 2,500 ps, slow corner, full design at production size | 0 ps or more | 395.1 ps after pre-placement buffering, 588.7 ps before it, 0 of 74,302 endpoints failing, 645,972 cells | ecb7d26 | `make synth` |
-| netlists in Icarus from unknown state, records, stream beats and registers against the model | all | `two_stream`, `proof_requests`, `ctl_unit`, `production`, `spec_macros` and `regfile_macros` pass with no error (two-channel corrector stream through its first swap and 64 frames, 41,123 checks; `production` on the `make synth` netlist, a reset and a register read, 4 checks). `proof_stream` (16 channels) not run to the end (see Known issues) | ecb7d26, `ctl_unit` e1db7b6 | `make gates` |
-| control outputs known from the first clock edge in reset, at gate level | known | known on every edge of the six runs above | ecb7d26, `ctl_unit` e1db7b6 | `make gates` |
+| setup slack at 2,500 ps, slow corner, full design at production size | 0 ps or more | 395.1 ps after pre-placement buffering, 588.7 ps before it, 0 of 74,302 endpoints failing, 645,972 cells | ecb7d26 (before a1c3c85) | `make synth` |
+| netlists in Icarus from unknown state, records, stream beats and registers against the model | all | `two_stream`, `proof_requests`, `ctl_unit`, `production`, `spec_macros` and `regfile_macros` pass with no error (two-channel corrector stream through its first swap and 64 frames, 41,123 checks; `production` on the `make synth` netlist, a reset and a register read, 4 checks). `proof_stream` (16 channels) not run to the end (see Known issues) | ecb7d26 (before the steering read enable flop of a1c3c85), `ctl_unit` e1db7b6 | `make gates` |
+| control outputs known from the first clock edge in reset, at gate level | known | known on every edge of the six runs above | ecb7d26 (before the steering read enable flop of a1c3c85), `ctl_unit` e1db7b6 | `make gates` |
 | layouts routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | every design | not met, see Layout per unit | per design | `make pnr` |
 | time of `make lint elab test`, clean clone, 8 cores | 10 minutes | `make test` with the vectors 12.9 minutes (776 s) for the 42 tests of the list at 36e7d7c, with one unit layout on 3 of the cores alongside, lint and elaboration not timed alone, and not measured since on the present 48 tests | 36e7d7c | `make test` |
 | time of the whole CI command, clean clone, 8 cores | 30 minutes | 37.0 minutes (2,217 s) with `CORES=3`, beside two unit layouts on 3 cores each | ecb7d26 | `.ci/run` (`make lint elab test coverage formal mutants`) |
@@ -140,25 +140,27 @@ Layout, gives the flow and the reason for each size.
 |---|---|---|---|---|---|---|---|---|---|---|
 | `hk_ctl` | production | 23,893 | 275.6 ps | 58.4 ps | 370.8 ps | 7.5 ps | 994.1 ps, 16.9 ps | 0 | e1db7b6 | yes |
 | `hk_sfu` | production | 40,477 | 637.5 ps | 55.6 ps | 1,087.6 ps | 1.1 ps | 829.8 ps, 15.7 ps | 0 | 7bf41c1 | yes |
-| `hk_spec` | production | 30,008 | 421.6 ps | 34.6 ps | 913.4 ps | -14.0 ps, 9 endpoints | 1,078.5 ps, 16.2 ps | 0 | ecb7d26 | yes |
+| `hk_spec` | production | 30,008 | 421.6 ps | 34.6 ps | 913.4 ps | -14.0 ps, 9 endpoints | 1,078.5 ps, 16.2 ps | 0 | ecb7d26 | no |
 | `hk_snap` | production | 51,121 | no complete run: 3,685 router violations after three iterations of detailed routing | | | | | | 3570796 | yes |
 | `hk_iqc` | 2 of 16 channels | 21,097 | 23.9 ps | 50.7 ps | 220.0 ps | 6.5 ps | 1,068.1 ps, 15.6 ps | 0 | 2a6e968 | yes |
 | `hk_cfma` | 1 of 8 lanes | 30,065 | 284.9 ps | 64.6 ps | 919.7 ps | 7.3 ps | 1,297.9 ps, 14.5 ps | 0 | 37f5cb9 | yes |
 | `hk_cov` | 8-element subarray | 36,135 | 38.4 ps | 38.8 ps | 217.8 ps | 4.4 ps | 793.9 ps, 15.1 ps | 0 | 1b2eb51 | yes |
 | `hk_chol_factor` | 8-element subarray | 34,378 | 85.7 ps | 59.4 ps | 810.0 ps | 7.2 ps | 850.4 ps, 17.7 ps | 0 | b1a9a5b | yes |
-| `hk_chol_subst` | 4 of 8 chain slices, 64 angles | 33,184 | 737.7 ps | 50.1 ps | 1,119.1 ps | -0.1 ps, 1 endpoint | 896.8 ps, 24.1 ps | 0 | 2a6e968 | no |
-| `hk_chol` | proof size | 26,828 | 265.8 ps | 57.9 ps | 904.6 ps | 4.3 ps | 746.0 ps, 16.3 ps | 0 | ecb7d26 | yes |
+| `hk_chol_subst` | 4 of 8 chain slices, 64 angles | 33,224 | 751.8 ps | 44.9 ps | 1,122.2 ps | -6.9 ps, 20 endpoints | 938.1 ps, 7.5 ps | 0 | a1c3c85 | yes |
+| `hk_chol` | proof size | 26,828 | 265.8 ps | 57.9 ps | 904.6 ps | 4.3 ps | 746.0 ps, 16.3 ps | 0 | ecb7d26 | no |
 
 ## Known issues
 
 Each line is a check that is not met or not built, with its reason. Times
 and memory are of our 8-core, 23 GB build machine.
 
-- `make pnr` is not met, because `hk_spec` and `hk_chol_subst` miss hold at BC (the next two lines), `hk_snap` has no complete layout, and the row of `hk_chol_subst` predates the steering read select of ecb7d26 and needs a complete run (one takes 1 to 2 hours and up to 12 GB, two at a time).
+- `make pnr` is not met, because `hk_spec` and `hk_chol_subst` miss hold at BC (the next two lines), `hk_snap` has no complete layout, and the rows of `hk_spec` and `hk_chol` (ecb7d26) predate the single-flop steering read enable of a1c3c85 and need a complete run each (the hk_spec run at a1c3c85 was killed in detailed routing by the memory limit beside another layout and the CI command).
 - `hk_spec` misses hold at BC by 14.0 ps on 9 endpoints after six layouts (-2.3 ps at 7bf41c1, -1.8 ps at 69b2105, both before the present RTL), because the table write data and address ports feed the RAM macros of all eight banks and are referenced to the clock of the bank 0 macro, while the macro that the worst path reaches (bank 2, write data bit 28) sees its clock 25 ps later, and the unit layout cannot place the neighbour's register on the same clock branch (implementation document, Hold repair and clock tree).
-- `hk_chol_subst` misses hold at BC by 0.1 ps on one mask pin of a Z file macro after four layouts, because that macro's clock arrives over a 32 ps wire from its clock buffer, later than the register that drives the pin.
+- `hk_chol_subst` misses hold at BC by 6.9 ps on 20 endpoints at a1c3c85 after five layouts (-0.1 ps on one Z file mask pin at 2a6e968, before the present RTL); the failing paths of the a1c3c85 layout were not examined.
 - `hk_snap` has no complete layout after two runs. The second, at 3570796 (the present RTL), left detailed routing with 3,685 violations after three iterations of about 21 minutes each (2,310 of them M2 end-of-line keep-out, then 490 M2 end-of-line and 379 metal spacing), at a peak of 16.8 GB, and was stopped so that two other units could be laid out; the first was still routing with 4,515 violations. Most are of the kind that pin access on M2 in dense placement gives, so a lower placement density for this unit is the next step; we did not locate them in the layout.
 - Three rows of the mutant table (9, 11, 14) change a line whose text stands more than once in its file, so an edit above the line moves the fault to another place unless the row's line number is followed, because the table keeps only the line number and the text of each row.
+- Mutant row 8 changes the step decode of `hk_chol_subst` that only the assertion `SteerReadIsStep` reads since the steering read enable became a flop loaded from the next step, so it is caught by that assertion and not by a change of the unit's outputs.
+- `make synth` and `make gates` were not run at a1c3c85, whose change to `hk_chol_subst` and `hk_spec` came after their last run (ecb7d26), and `.ci/run` was last run to the end at ecb7d26.
 - Corrected output after a coefficient swap is shown at gate level on two channels (`two_stream`) and not on 16, because the 16-channel stream `proof_stream` needs about 12 hours in Icarus beside two layouts (`make gates`, 27 minutes for its first 10,000 of 275,133 cycles), an estimated 8 to 9 hours alone, and no run has finished.
 - Paths between units are timed only before placement by `make synth`, because the units are laid out alone.
 - `hk_chol_subst` is simulated at its layout size alone (`chol_subst`), because `hk_chol_factor` does not build with four lanes at a 16-element subarray.
