@@ -470,14 +470,14 @@ or two unit layouts. The column Commit gives the commit of the netlist.
      - pass
      - 41,823 cycles, 41,050 beats and 45 register reads equal to the
        model, 41,123 checks, control outputs known on every edge
-     - 344 s synthesis, 1,272 s simulation
-     - ecb7d26
+     - 305 s synthesis, 1,208 s simulation
+     - a1c3c85
    * - ``proof_requests``
      - pass
      - 21,545 cycles, 59 of 59 records equal, 418 checks, control outputs
        known on every edge
-     - 370 s synthesis, 786 s simulation
-     - ecb7d26
+     - 327 s synthesis, 808 s simulation
+     - a1c3c85
    * - ``ctl_unit``
      - pass
      - 15,801 cycles, 87 popped requests and 87 records equal, 17,339
@@ -488,20 +488,20 @@ or two unit layouts. The column Commit gives the commit of the netlist.
      - pass, on the ``make synth`` netlist
      - 41 cycles, a reset and one register read, 4 checks, control outputs
        known on every edge
-     - 29 s compilation, 24 s simulation
-     - ecb7d26
+     - 27 s compilation, 22 s simulation
+     - a1c3c85
    * - ``spec_macros``
      - pass
      - 10,650 cycles, 27 of 27 records equal, 17,178 checks, control
        outputs known on every edge
-     - 25 s synthesis, 14 s simulation
-     - ecb7d26
+     - 18 s synthesis, 18 s simulation
+     - a1c3c85
    * - ``regfile_macros``
      - pass
      - 63,740 cycles, 253,452 lane operations equal, 518,779 checks,
        control outputs known on every edge
-     - 30 s synthesis, 395 s simulation
-     - ecb7d26
+     - 26 s synthesis, 322 s simulation
+     - a1c3c85
    * - ``rtl_stream``
      - pass
      - five initial states
