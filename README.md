@@ -106,22 +106,22 @@ targets.
 
 | Figure | Target | Measured | Commit | Make target |
 |---|---|---|---|---|
-| peak match over 500 trials, two targets half a beamwidth apart, 20 dB SNR, loading 0.01 | peak indices equal and powers within 0.5 dB in 95 % | 500 of 500, worst 0.057 dB | ecb7d26 | `make test` (`top_accept`) |
-| latency, last row beat to record WLAST, records held by a full ring left out | 4,600 cycles | 3,777 to 3,846 cycles, bound 3,974 | ecb7d26 | `make test` (`top_accept`, `top`) |
-| request period, full queue, 64-cycle memory, four reads | 4,800 cycles | 3,630 cycles | ecb7d26 | `make test` (`top_accept`) |
-| records bit-exact against the model | all | 500 trials and the directed set, also under random backpressure | ecb7d26 | `make test` (`top_accept`, `top`, `top_stress`) |
-| image rejection after correction, 2^16-sample windows | 45 dB | 53.6 to 63.7 dB on 16 channels, 1.528 and 30 degrees and a sweep from -35 to 35 degrees in 5-degree steps | ecb7d26 | `make test` (`iqc_top`) |
-| lane results against SoftFloat `mulAdd` where one product is zero | all match | 1,000,000 of 1,000,000 | ecb7d26 | `make test` (`cfma`) |
-| reciprocal and rsqrt correctly rounded | all | 25,270,658 results, full significand sweeps of the reciprocal at one exponent and of rsqrt at two, subnormal inputs and results by directed and random operands | ecb7d26 | `make test` (`sfu`) |
-| line and branch coverage over `rtl/`, after exclusions | 90 % each | 100 % of lines (2,658) and of branches (1,058), every unit at 100 %, three branches of them reached only from power-up state (see Known issues) | ecb7d26 | `make coverage` |
-| cover points of the test plan hit | all | 28 of 28, fewest hits 6 (`SnapCalSubnormalToNormal`) | ecb7d26 | `make coverage` |
-| whole-top proof at proof size, one record per push, push order, latency bound | proved | unbounded, k-induction depth 8 | ecb7d26 | `make formal` (`top_order`) |
+| peak match over 500 trials, two targets half a beamwidth apart, 20 dB SNR, loading 0.01 | peak indices equal and powers within 0.5 dB in 95 % | 500 of 500, worst 0.057 dB | a1c3c85 | `make test` (`top_accept`) |
+| latency, last row beat to record WLAST, records held by a full ring left out | 4,600 cycles | 3,777 to 3,846 cycles, bound 3,974 | a1c3c85 | `make test` (`top_accept`, `top`) |
+| request period, full queue, 64-cycle memory, four reads | 4,800 cycles | 3,630 cycles | a1c3c85 | `make test` (`top_accept`) |
+| records bit-exact against the model | all | 500 trials and the directed set, also under random backpressure | a1c3c85 | `make test` (`top_accept`, `top`, `top_stress`) |
+| image rejection after correction, 2^16-sample windows | 45 dB | 53.6 to 63.7 dB on 16 channels, 1.528 and 30 degrees and a sweep from -35 to 35 degrees in 5-degree steps | a1c3c85 | `make test` (`iqc_top`) |
+| lane results against SoftFloat `mulAdd` where one product is zero | all match | 1,000,000 of 1,000,000 | a1c3c85 | `make test` (`cfma`) |
+| reciprocal and rsqrt correctly rounded | all | 25,270,658 results, full significand sweeps of the reciprocal at one exponent and of rsqrt at two, subnormal inputs and results by directed and random operands | a1c3c85 | `make test` (`sfu`) |
+| line and branch coverage over `rtl/`, after exclusions | 90 % each | 100 % of lines (2,663) and of branches (1,060), every unit at 100 %, three branches of them reached only from power-up state (see Known issues) | a1c3c85 | `make coverage` |
+| cover points of the test plan hit | all | 28 of 28, fewest hits 6 (`SnapCalSubnormalToNormal`) | a1c3c85 | `make coverage` |
+| whole-top proof at proof size, one record per push, push order, latency bound | proved | unbounded, k-induction depth 8 | a1c3c85 | `make formal` (`top_order`) |
 | setup slack at 2,500 ps, slow corner, full design at production size | 0 ps or more | 363.5 ps after pre-placement buffering, 588.7 ps before it, 0 of 74,303 endpoints failing, 648,157 cells | a1c3c85 | `make synth` |
 | netlists in Icarus from unknown state, records, stream beats and registers against the model | all | `two_stream`, `proof_requests`, `ctl_unit`, `production`, `spec_macros` and `regfile_macros` pass with no error (two-channel corrector stream through its first swap and 64 frames, 41,123 checks; `production` on the `make synth` netlist, a reset and a register read, 4 checks). `proof_stream` (16 channels) not run to the end (see Known issues) | a1c3c85, `ctl_unit` e1db7b6 | `make gates` |
 | control outputs known from the first clock edge in reset, at gate level | known | known on every edge of the six runs above | a1c3c85, `ctl_unit` e1db7b6 | `make gates` |
 | layouts routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | every design | not met, see Layout per unit | per design | `make pnr` |
 | time of `make lint elab test`, clean clone, 8 cores | 10 minutes | `make test` with the vectors 12.9 minutes (776 s) for the 42 tests of the list at 36e7d7c, with one unit layout on 3 of the cores alongside, lint and elaboration not timed alone, and not measured since on the present 48 tests | 36e7d7c | `make test` |
-| time of the whole CI command, clean clone, 8 cores | 30 minutes | 37.0 minutes (2,217 s) with `CORES=3`, beside two unit layouts on 3 cores each | ecb7d26 | `.ci/run` (`make lint elab test coverage formal mutants`) |
+| time of the whole CI command, clean clone, 8 cores | 30 minutes | 22.9 minutes (1,373 s) with `CORES=8`, alone | a1c3c85 | `.ci/run` (`make lint elab test coverage formal mutants`) |
 
 ## Layout per unit
 
@@ -160,7 +160,6 @@ and memory are of our 8-core, 23 GB build machine.
 - `hk_snap` has no complete layout after two runs. The second, at 3570796 (the present RTL), left detailed routing with 3,685 violations after three iterations of about 21 minutes each (2,310 of them M2 end-of-line keep-out, then 490 M2 end-of-line and 379 metal spacing), at a peak of 16.8 GB, and was stopped so that two other units could be laid out; the first was still routing with 4,515 violations. Most are of the kind that pin access on M2 in dense placement gives, so a lower placement density for this unit is the next step; we did not locate them in the layout.
 - Three rows of the mutant table (9, 11, 14) change a line whose text stands more than once in its file, so an edit above the line moves the fault to another place unless the row's line number is followed, because the table keeps only the line number and the text of each row.
 - Mutant row 8 changes the step decode of `hk_chol_subst` that only the assertion `SteerReadIsStep` reads since the steering read enable became a flop loaded from the next step, so it is caught by that assertion and not by a change of the unit's outputs.
-- `.ci/run` was last run to the end at ecb7d26, before the single-flop steering read enable of a1c3c85, whose affected tests, proofs and mutant rows were run alone.
 - Corrected output after a coefficient swap is shown at gate level on two channels (`two_stream`) and not on 16, because the 16-channel stream `proof_stream` needs about 12 hours in Icarus beside two layouts (`make gates`, 27 minutes for its first 10,000 of 275,133 cycles), an estimated 8 to 9 hours alone, and no run has finished.
 - Paths between units are timed only before placement by `make synth`, because the units are laid out alone.
 - `hk_chol_subst` is simulated at its layout size alone (`chol_subst`), because `hk_chol_factor` does not build with four lanes at a 16-element subarray.
@@ -174,7 +173,6 @@ and memory are of our 8-core, 23 GB build machine.
 - Six terms of the Latency bound (calibration, forward-backward, column, special-function, spectrum and write cycles) and the lane drains after the last covariance and substitution issue are read from the design's package by the benches, because the specification names those terms without a figure (the benches check only that each drain is at least the six lane stages), and the unit benches `tb_ctl` and `tb_snap` still take the queue depth and the reads outstanding from the package, because only the top-level benches hold the required figures.
 - The interrupt race tests take the cycle of the event from `irq_o` (`top_registers`, `iqc_top_race`) and `top_queue_race` checks push acceptance against STATUS only, because those tests do not hold a cycle-exact expectation of their own.
 - A write response later than 64 cycles after WLAST breaks the specification's Latency bound, because the result writer has one record in flight.
-- The CI command took 37 minutes, above its half-hour aim, because `make formal` holds cover tasks of about five minutes and one that runs to its 900 s limit, and `make mutants` first runs its eight tests unmodified, on a machine shared with two unit layouts (`.ci/run` at ecb7d26 with `CORES=3`).
 - `make lint elab test` takes longer than its ten-minute aim, because `iqc_top_w18` alone runs for about ten minutes and its 2^18-frame window cannot be split.
 - Fewer comments of `rtl/` than the three quarters that the house style asks for are bare labels, because the rest explain hazards, schedules and timing choices.
 - The leading-zero count is written in nine places (`hk_cfma_lzc`, loops in `hk_cov_fadd`, `hk_cov_fmul`, `hk_cov_fb`, `hk_chol_factor`, `hk_spec` and the binary16 conversion of `hk_pkg`, a tree in `hk_snap_cal`, a function in `hk_sfu_recip`) and binary16 class tests are repeated outside `hk_pkg`, because sharing them changes units whose layout rows are of the present RTL.
