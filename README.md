@@ -140,22 +140,22 @@ Layout, gives the flow and the reason for each size.
 |---|---|---|---|---|---|---|---|---|---|---|
 | `hk_ctl` | production | 23,893 | 275.6 ps | 58.4 ps | 370.8 ps | 7.5 ps | 994.1 ps, 16.9 ps | 0 | e1db7b6 | yes |
 | `hk_sfu` | production | 40,477 | 637.5 ps | 55.6 ps | 1,087.6 ps | 1.1 ps | 829.8 ps, 15.7 ps | 0 | 7bf41c1 | yes |
-| `hk_spec` | production | 30,008 | 421.6 ps | 34.6 ps | 913.4 ps | -14.0 ps, 9 endpoints | 1,078.5 ps, 16.2 ps | 0 | ecb7d26 | no |
+| `hk_spec` | production | 30,091 | 371.6 ps | 35.9 ps | 880.3 ps | -8.8 ps, 19 endpoints | 1,149.9 ps, 13.0 ps | 0 | 732dfdb | yes |
 | `hk_snap` | production | 51,121 | no complete run: 3,685 router violations after three iterations of detailed routing | | | | | | 3570796 | yes |
 | `hk_iqc` | 2 of 16 channels | 21,097 | 23.9 ps | 50.7 ps | 220.0 ps | 6.5 ps | 1,068.1 ps, 15.6 ps | 0 | 2a6e968 | yes |
 | `hk_cfma` | 1 of 8 lanes | 30,065 | 284.9 ps | 64.6 ps | 919.7 ps | 7.3 ps | 1,297.9 ps, 14.5 ps | 0 | 37f5cb9 | yes |
 | `hk_cov` | 8-element subarray | 36,135 | 38.4 ps | 38.8 ps | 217.8 ps | 4.4 ps | 793.9 ps, 15.1 ps | 0 | 1b2eb51 | yes |
 | `hk_chol_factor` | 8-element subarray | 34,378 | 85.7 ps | 59.4 ps | 810.0 ps | 7.2 ps | 850.4 ps, 17.7 ps | 0 | b1a9a5b | yes |
 | `hk_chol_subst` | 4 of 8 chain slices, 64 angles | 33,224 | 751.8 ps | 44.9 ps | 1,122.2 ps | -6.9 ps, 20 endpoints | 938.1 ps, 7.5 ps | 0 | a1c3c85 | yes |
-| `hk_chol` | proof size | 26,828 | 265.8 ps | 57.9 ps | 904.6 ps | 4.3 ps | 746.0 ps, 16.3 ps | 0 | ecb7d26 | no |
+| `hk_chol` | proof size | 26,431 | 291.0 ps | 53.8 ps | 918.0 ps | 5.3 ps | 872.1 ps, 28.1 ps | 0 | 732dfdb | yes |
 
 ## Known issues
 
 Each line is a check that is not met or not built, with its reason. Times
 and memory are of our 8-core, 23 GB build machine.
 
-- `make pnr` is not met, because `hk_spec` and `hk_chol_subst` miss hold at BC (the next two lines), `hk_snap` has no complete layout, and the rows of `hk_spec` and `hk_chol` (ecb7d26) predate the single-flop steering read enable of a1c3c85 and need a complete run each (the hk_spec run at a1c3c85 was killed in detailed routing by the memory limit beside another layout and the CI command).
-- `hk_spec` misses hold at BC by 14.0 ps on 9 endpoints after six layouts (-2.3 ps at 7bf41c1, -1.8 ps at 69b2105, both before the present RTL), because the table write data and address ports feed the RAM macros of all eight banks and are referenced to the clock of the bank 0 macro, while the macro that the worst path reaches (bank 2, write data bit 28) sees its clock 25 ps later, and the unit layout cannot place the neighbour's register on the same clock branch (implementation document, Hold repair and clock tree).
+- `make pnr` is not met, because `hk_spec` and `hk_chol_subst` miss hold at BC and `hk_snap` has no complete layout (the next three lines).
+- `hk_spec` misses hold at BC by 8.8 ps on 19 endpoints after seven layouts (-1.8 ps at 69b2105, before the present RTL). Twelve of them are address and write data pins of the steering RAM macros, most of bank 5, whose ports feed all eight macros and are timed from the clock of one of them (bank 3 for the worst path, whose macro sees its clock 11.6 ps before that of bank 5), and seven are registers of the peak search and the write counter. Hold was repaired to 3 ps before routing on every one of them, and detailed routing took up to 12 ps from that margin, which stays at 3 ps for this unit because a larger one takes the repair past its buffer limit on the denominator register files (implementation document, Hold repair and clock tree).
 - `hk_chol_subst` misses hold at BC by 6.9 ps on 20 endpoints at a1c3c85 after five layouts (-0.1 ps on one Z file mask pin at 2a6e968, before the present RTL); the failing paths of the a1c3c85 layout were not examined.
 - `hk_snap` has no complete layout after two runs. The second, at 3570796 (the present RTL), left detailed routing with 3,685 violations after three iterations of about 21 minutes each (2,310 of them M2 end-of-line keep-out, then 490 M2 end-of-line and 379 metal spacing), at a peak of 16.8 GB, and was stopped so that two other units could be laid out; the first was still routing with 4,515 violations. Most are of the kind that pin access on M2 in dense placement gives, so a lower placement density for this unit is the next step; we did not locate them in the layout.
 - Three rows of the mutant table (9, 11, 14) change a line whose text stands more than once in its file, so an edit above the line moves the fault to another place unless the row's line number is followed, because the table keeps only the line number and the text of each row.
