@@ -154,10 +154,10 @@ Layout, gives the flow and the reason for each size.
 Each line is a check that is not met or not built, with its reason. Times
 and memory are of our 8-core, 23 GB build machine.
 
-- `make pnr` is not met, because `hk_spec` and `hk_chol_subst` miss hold at BC and `hk_snap` has no complete layout (the next three lines). A hold repair to 20 ps after global routing met hold in trials of both, and it is to enter the flow configuration together with a new layout of every unit.
+- `make pnr` is not met, because `hk_spec` and `hk_chol_subst` miss hold at BC and `hk_snap` has no complete layout (the next three lines). Trials of a change of the flow configuration (a hold repair to 20 ps after global routing, and a lower placement density with cell padding for `hk_snap`) met every check on all three, and the change is to enter the configuration together with a new layout of every unit.
 - `hk_spec` misses hold at BC by 8.8 ps on 19 endpoints after seven layouts (-1.8 ps at 69b2105, before the present RTL). Twelve of them are address and write data pins of the steering RAM macros, most of bank 5, whose ports feed all eight macros and are timed from the clock of one of them (bank 3 for the worst path, whose macro sees its clock 11.6 ps before that of bank 5), and seven are registers (two bits of the control step counter, three of the peak search and two of the denominator register files). Hold was repaired to 3 ps before routing on every one of them, and detailed routing took up to 12 ps from that margin, which stays at 3 ps for this unit because a larger one takes the repair past its buffer limit on the denominator register files (implementation document, Hold repair and clock tree). A trial that repeats the hold repair after global routing with a margin of 20 ps routed `hk_spec` at 9632e6f with 8.8 ps of hold at BC, no failing endpoint and no router violation (`syn/run_pnr.sh`, the layout step of `make pnr`, with that change of the flow configuration, 31 minutes, 6,299 more hold buffers). The change is not in the tree, because it changes the configuration of every unit and so needs every unit laid out again.
 - `hk_chol_subst` misses hold at BC by 6.9 ps on 20 endpoints at a1c3c85 after five layouts (-0.1 ps on one Z file mask pin at 2a6e968, before the present RTL). The worst is a register fed straight from another in the first chain slice (`row_q[0]` into `build_mask_low_q`, whose clock comes 19 ps later), and the others are nine denominator registers and one more build register of that slice at -1.2 to -3.9 ps, eight mask pins of the Z file macro of the third slice and the write enable of that of the first at -1.0 to -2.5 ps. All had been repaired to 10 ps of hold after global routing, so detailed routing took up to 17 ps from that margin (implementation document, Hold repair and clock tree). The trial of the line above, a hold repair to 20 ps after global routing, routed `hk_chol_subst` at 9632e6f with 4.5 ps of hold at BC, no failing endpoint and no router violation (23 minutes, 4,693 more hold buffers).
-- `hk_snap` has no complete layout after two runs. The second, at 3570796 (the present RTL), left detailed routing with 3,685 violations after three iterations of about 21 minutes each (2,310 of them M2 end-of-line keep-out, then 490 M2 end-of-line and 379 metal spacing), at a peak of 16.8 GB, and was stopped so that two other units could be laid out; the first was still routing with 4,515 violations. Most are of the kind that pin access on M2 in dense placement gives, so a lower placement density for this unit is the next step; we did not locate them in the layout.
+- `hk_snap` has no complete layout in the tree's configuration after two runs. The second, at 3570796 (the present RTL), left detailed routing with 3,685 violations after three iterations of about 21 minutes each (2,310 of them M2 end-of-line keep-out, then 490 M2 end-of-line and 379 metal spacing), at a peak of 16.8 GB, and was stopped; the first was still routing with 4,515 violations. A trial at 9632e6f with a placement density of 0.45 and one site of padding on each side of a cell in detailed placement for this unit, together with the hold repair after global routing of the lines above, routed it in five iterations to no violation and met timing at both corners (WC setup 22.2 ps, BC hold 8.1 ps, 45 minutes, 17.7 GB at peak in detailed routing, `syn/run_pnr.sh` with that change of the flow configuration). That change is not in the tree for the reason given above.
 - Three rows of the mutant table (9, 11, 14) change a line whose text stands more than once in its file, so an edit above the line moves the fault to another place unless the row's line number is followed, because the table keeps only the line number and the text of each row.
 - Mutant row 8 changes the step decode of `hk_chol_subst` that only the assertion `SteerReadIsStep` reads since the steering read enable became a flop loaded from the next step, so it is caught by that assertion and not by a change of the unit's outputs.
 - Corrected output after a coefficient swap is shown at gate level on two channels (`two_stream`) and not on 16, because the 16-channel stream `proof_stream` needs about 12 hours in Icarus beside two layouts (`make gates`, 27 minutes for its first 10,000 of 275,133 cycles), an estimated 8 to 9 hours alone, and no run has finished.
