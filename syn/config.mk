@@ -30,8 +30,17 @@ export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+# hk_snap is the densest unit in wiring (the calibration and the snapshot
+# buffer muxes). At 0.55 detailed routing left thousands of M2 end-of-line
+# and spacing violations after three iterations; at 0.45 with one site of
+# padding on each side of a cell it routes clean.
+ifeq ($(DESIGN_NAME),hk_snap)
+export PLACE_DENSITY = 0.45
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+else
+export PLACE_DENSITY = 0.55
+endif
 
 # LAYOUT AND GATE-LEVEL RUNS
 # HK_DEFINES adds defines to one run, such as -D HK_PROOF_SIZE for the
@@ -39,12 +48,14 @@ export MACRO_PLACE_HALO = 2 2
 HK_DEFINES ?=
 export VERILOG_DEFINES += $(HK_DEFINES)
 
-# Hold is repaired on estimated parasitics before routing. A 10 ps margin
-# keeps the routed design at zero or more hold slack at the fast corner.
-# The 4,096 flops of the denominator register files of hk_spec sit 0 to 5 ps
-# above hold after the clock tree, where a 10 ps margin gives each a buffer
-# and takes the repair past its buffer limit, so hk_spec gets 3 ps, which
-# covers what routing takes from those flops.
+# Hold is repaired twice. The first repair, on placement parasitics before
+# routing, uses the margin below. The 4,096 flops of the denominator register
+# files of hk_spec sit 0 to 5 ps above hold after the clock tree, where a
+# 10 ps margin gives each a buffer and takes the repair past its buffer
+# limit, so hk_spec gets 3 ps there. The second repair, on global-route
+# parasitics, uses 20 ps for every design (syn/pnr_grt_hold.tcl), because
+# detailed routing took up to 17 ps of hold from an endpoint repaired to
+# 10 ps after global routing.
 ifeq ($(DESIGN_NAME),hk_spec)
 export HOLD_SLACK_MARGIN = 3
 else
@@ -63,3 +74,6 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
 # clock pin of the register or macro at the end of the port's shortest path
 # (see the script).
 export PRE_CTS_TCL = $(HK_ROOT)/syn/pnr_port_clocks.tcl
+
+# Sets the hold margin of the repair after global routing (see above).
+export PRE_GLOBAL_ROUTE_TCL = $(HK_ROOT)/syn/pnr_grt_hold.tcl

@@ -12,7 +12,8 @@ CORNERS = ["WC", "BC"]
 CHECKS = ["setup", "hold", "recovery", "removal"]
 ROOT = Path(__file__).resolve().parent.parent
 LAYOUT_FILES = ["syn/config.mk", "syn/constraint.sdc", "syn/pnr_corners.tcl",
-                "syn/pnr_port_clocks.tcl", "rtl/hk_pkg.sv", "rtl/hk_assert.svh"]
+                "syn/pnr_port_clocks.tcl", "syn/pnr_grt_hold.tcl", "rtl/hk_pkg.sv",
+                "rtl/hk_assert.svh"]
 
 
 class Miss(Exception):

@@ -30,7 +30,7 @@ mkdir -p "$work/$design"
 {
   echo "commit $(git -C "$root" rev-parse HEAD)"
   echo "modified $(git -C "$root" status --porcelain --untracked-files=no -- rtl syn/config.mk \
-    syn/constraint.sdc syn/pnr_corners.tcl syn/pnr_port_clocks.tcl | wc -l)"
+    syn/constraint.sdc syn/pnr_corners.tcl syn/pnr_port_clocks.tcl syn/pnr_grt_hold.tcl | wc -l)"
   echo "defines ${defines:-none}"
 } >"$work/$design/source.txt"
 
