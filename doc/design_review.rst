@@ -1,13 +1,12 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part
-in it. They worked concrete cases through the architecture and reported only
-faults they could show. Faults 1 to 10 were fixed in the architecture before
-the RTL was written. The corrector case at the end of the table was not one
-of the review's findings. It was found after the corrector's RTL was
-written, and its fix is in the specification under Moment windows. Each row
-names the test or run that covers it.
+Each row below is a fault of the architecture shown by a concrete failing
+case, with its severity, its fix and the test or run that covers it. Rows 1
+to 10 are the faults of the design review, and their fixes are part of the
+architecture. Row 11 is a fault of the corrector's window rule that the
+review does not list, and its fix is in the specification under Moment
+windows.
 
 .. list-table::
    :header-rows: 1
@@ -30,8 +29,11 @@ names the test or run that covers it.
        D and rsqrt(D) must be finite and positive or the channel is
        rejected.
      - ``sfu`` (W = 18 cases whose unscaled D would be infinite or NaN, and
-       forced infinite and NaN D), ``iqc_top_w18`` (W = 18 with tones near
-       full scale on 15 channels that overflow unscaled, bit-exact)
+       forced infinite and NaN D), ``iqc_top_w18`` (W = 18 with one tone on
+       each channel, near -3 dBFS on channel 0 and up to -0.3 dBFS on the
+       others, bit-exact). Its vector generator
+       (``dv/tb/gen_top_vectors.py``) stops unless at least eight channels
+       would overflow binary32 in vI*vQ without the scaling.
    * - 2
      - Two requests pushed back to back into an idle block fetch both rows
        at once, and the second waits about 3,600 cycles in its buffer, so its
@@ -121,10 +123,10 @@ names the test or run that covers it.
      - latency assertion in ``hk_iqc``, cycle-exact stream checks in
        ``iqc`` and ``iqc_top``
    * - 11
-     - An out-of-order channel only set a sticky bit, so a channel that lost
-       half its samples in a window was solved with N = 2^W. A balanced
-       channel then gets coefficients that pass every check and lower image
-       rejection to about 15 dB.
+     - A channel loses half its samples in a window to out-of-order
+       arrivals. If a sequence error only sets a sticky bit, the channel is
+       solved with N = 2^W, and a balanced channel gets coefficients that
+       pass every check and lower image rejection to about 15 dB.
      - high
      - A sequence error discards the window for every channel and a new one
        starts at the next channel 0 sample, also after reset.

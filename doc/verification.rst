@@ -567,6 +567,10 @@ body ends in ``return`` gets a counter that stays at zero however often the
 arm runs, and other statements and arms of such a function often get no counter at all.
 A small function called twenty times shows it. Those arms are listed as
 ``uncounted`` exclusions, and the rest of such a function is not measured.
+There are ten such arms, in ``hk_f32_to_f16`` and ``hk_f16_to_f32`` of
+``hk_pkg``, ``saturate`` of ``hk_iqc``, ``split_remainder`` and
+``remainder_value`` of ``hk_chol_factor`` and ``jam_shift`` of
+``hk_sfu_solver``.
 
 Exclusions
 ~~~~~~~~~~
@@ -733,14 +737,19 @@ so that the list stays true.
 Results
 ~~~~~~~
 
-The figures below are from one ``.ci/run`` on a clean clone of commit
-d4eb729 (``make test`` and ``make coverage`` of the 48 tests of
-``dv/tb/tests.list`` on fixed seeds), read with the exclusions of
-``dv/coverage/exclusions.tsv``. No test is marked ``known``. The RTL and the
-exclusions are the same at commit 54cea62, whose ``.ci/run`` gave the line
-and branch totals and the fewest hits that the README gives. The benches
-changed between the two commits, and this table has not been read again
-from the later run.
+One ``.ci/run`` on a clean clone of commit a1c3c85 (``make test`` and
+``make coverage`` of the 50 tests of ``dv/tb/tests.list`` on fixed seeds,
+with the exclusions of ``dv/coverage/exclusions.tsv``) gave 2,663 of 2,663
+lines and 1,060 of 1,060 branches over ``rtl/``, every unit at 100 %, and
+hits on every one of the 28 cover points of the table, the fewest six for
+``SnapCalSubnormalToNormal``. No test is marked ``known``. These are the
+figures of the README.
+
+The split by unit below was read from an earlier ``.ci/run`` of the same
+kind at commit d4eb729, on the 48 tests of the list at that commit, and not
+from the run at a1c3c85. Between the two commits the RTL of ``hk_ctl`` (the
+register block), ``hk_chol``, ``hk_spec`` and ``hk_rsp`` changed, and the
+files of the other rows and the exclusions did not.
 
 .. list-table::
    :header-rows: 1
@@ -779,12 +788,12 @@ from the later run.
        ``hk_rst_sync``)
      - 117 of 117
      - 44 of 44
-   * - ``rtl/``
+   * - ``rtl/`` at d4eb729
      - 2,653 of 2,653 (100 %)
      - 1,056 of 1,056 (100 %)
 
-Every one of the 28 cover points of the table was hit. The fewest hits are
-six for ``SnapCalSubnormalToNormal``, nine for ``IqcSolveAtSwap`` and 34 for
+In the run at d4eb729 the fewest hits were six for
+``SnapCalSubnormalToNormal``, nine for ``IqcSolveAtSwap`` and 34 for
 ``IqcOverrun``.
 
 Mutants
@@ -1493,7 +1502,7 @@ keep binds of their own, with one rule turned off as the table below says.
 So ``make test`` checks each proved property, each strengthening assertion
 except ``FlightCount`` and each neighbour rule on the traffic of the tests, at
 production size and at the proof size, through resets in mid-traffic. The
-top-level tests are the twenty of ``dv/tb/tests.list`` whose names
+top-level tests are the 22 of ``dv/tb/tests.list`` whose names
 begin with ``top`` or ``iqc_top``. A failing property or rule stops the test
 with an assertion error.
 
@@ -1698,9 +1707,14 @@ Not proved
 * The lane proof covers timing and tags, not the value of a result. Whether
   a result depends only on its own operation is not proved, because a
   bounded comparison of two lanes does not finish in ten minutes.
-* ``ReadNotWritten`` of the Z files is proved at the production size of
-  ``hk_chol`` and not at the 8-element size of its layout, and that of the
-  corrector's sum store at 16 channels and not at two.
+* ``ReadNotWritten`` of the factor store and the Z files of ``hk_chol`` is
+  proved at the proof and production sizes (a Z file is read and written in
+  one cycle at production size only), and not at the layout sizes of
+  ``hk_chol_factor`` (8-element subarray) and ``hk_chol_subst`` (four lanes,
+  64 angles). That of the corrector's sum store is proved at 16 channels and
+  not at the two of the ``hk_iqc`` layout. No proof is built with the layout
+  defines. At those sizes the wrapper's own ``HK_ASSERT`` checks the rule in
+  ``chol_sub8``, ``chol_subst`` and ``iqc_two``.
 * The six strengthening assertions of ``fv_chol_ram_check.sv`` are proved,
   and they also run in simulation in ``chol``, ``chol_proof``, ``chol_sub8``
   and the top-level tests.

@@ -117,10 +117,10 @@ targets.
 | cover points of the test plan hit | all | 28 of 28, fewest hits 6 (`SnapCalSubnormalToNormal`) | a1c3c85 | `make coverage` |
 | whole-top proof at proof size, one record per push, push order, latency bound | proved | unbounded, k-induction depth 8 | a1c3c85 | `make formal` (`top_order`) |
 | setup slack at 2,500 ps, slow corner, full design at production size | 0 ps or more | 363.5 ps after pre-placement buffering, 588.7 ps before it, 0 of 74,303 endpoints failing, 648,157 cells | a1c3c85 | `make synth` |
-| netlists in Icarus from unknown state, records, stream beats and registers against the model | all | `two_stream`, `proof_requests`, `ctl_unit`, `production`, `spec_macros` and `regfile_macros` pass with no error (two-channel corrector stream through its first swap and 64 frames, 41,123 checks; `production` on the `make synth` netlist, a reset and a register read, 4 checks). `proof_stream` (16 channels) not run to the end (see Known issues) | a1c3c85, `ctl_unit` e1db7b6 | `make gates` |
+| netlists in Icarus from unknown state, records, stream beats and registers against the model | all | `two_stream`, `proof_requests`, `ctl_unit`, `production`, `spec_macros` and `regfile_macros` pass with no error (two-channel corrector stream through its first swap and 64 frames, 41,123 checks; `production` on the `make synth` netlist, a reset and a register read, 4 checks). `rtl_stream`, the 16-channel stream on the RTL in Verilator from five initial states, passes at d4eb729. `proof_stream` (16 channels) not run to the end (see Known issues) | a1c3c85, `ctl_unit` e1db7b6, `rtl_stream` d4eb729 | `make gates` |
 | control outputs known from the first clock edge in reset, at gate level | known | known on every edge of the six runs above | a1c3c85, `ctl_unit` e1db7b6 | `make gates` |
 | layouts routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | every design | not met, see Layout per unit | per design | `make pnr` |
-| time of `make lint elab test`, clean clone, 8 cores | 10 minutes | `make test` with the vectors 12.9 minutes (776 s) for the 42 tests of the list at 36e7d7c, with one unit layout on 3 of the cores alongside, lint and elaboration not timed alone, and not measured since on the present 48 tests | 36e7d7c | `make test` |
+| time of `make lint elab test`, clean clone, 8 cores | 10 minutes | `make test` with the vectors 12.9 minutes (776 s) for the 42 tests of the list at 36e7d7c, with one unit layout on 3 of the cores alongside, lint and elaboration not timed alone. The list holds 50 tests, and `make test` alone has not been timed on them | 36e7d7c | `make test` |
 | time of the whole CI command, clean clone, 8 cores | 30 minutes | 22.9 minutes (1,373 s) with `CORES=8`, alone | a1c3c85 | `.ci/run` (`make lint elab test coverage formal mutants`) |
 
 ## Layout per unit
@@ -159,22 +159,24 @@ and memory are of our 8-core, 23 GB build machine.
 - `hk_chol_subst` misses hold at BC by 6.9 ps on 20 endpoints at a1c3c85 after five layouts (-0.1 ps on one Z file mask pin at 2a6e968, before the present RTL). The worst is a register fed straight from another in the first chain slice (`row_q[0]` into `build_mask_low_q`, whose clock comes 19 ps later), and the others are nine denominator registers and one more build register of that slice at -1.2 to -3.9 ps, eight mask pins of the Z file macro of the third slice and the write enable of that of the first at -1.0 to -2.5 ps. All had been repaired to 10 ps of hold after global routing, so detailed routing took up to 17 ps from that margin (implementation document, Hold repair and clock tree). The trial of the line above, a hold repair to 20 ps after global routing, routed `hk_chol_subst` at 9632e6f with 4.5 ps of hold at BC, no failing endpoint and no router violation (23 minutes, 4,693 more hold buffers).
 - `hk_snap` has no complete layout in the tree's configuration after two runs. The second, at 3570796 (the present RTL), left detailed routing with 3,685 violations after three iterations of about 21 minutes each (2,310 of them M2 end-of-line keep-out, then 490 M2 end-of-line and 379 metal spacing), at a peak of 16.8 GB, and was stopped; the first was still routing with 4,515 violations. A trial at 9632e6f with a placement density of 0.45 and one site of padding on each side of a cell in detailed placement for this unit, together with the hold repair after global routing of the lines above, routed it in five iterations to no violation and met timing at both corners (WC setup 22.2 ps, BC hold 8.1 ps, 45 minutes, 17.7 GB at peak in detailed routing, `syn/run_pnr.sh` with that change of the flow configuration). That change is not in the tree for the reason given above.
 - Three rows of the mutant table (9, 11, 14) change a line whose text stands more than once in its file, so an edit above the line moves the fault to another place unless the row's line number is followed, because the table keeps only the line number and the text of each row.
-- Mutant row 8 changes the step decode of `hk_chol_subst` that only the assertion `SteerReadIsStep` reads since the steering read enable became a flop loaded from the next step, so it is caught by that assertion and not by a change of the unit's outputs.
+- Mutant row 8 is caught by the assertion `SteerReadIsStep` and not by a change of the outputs of `hk_chol_subst`, because the step decode that it changes (`first`) is read by that assertion alone, while the steering read enable is a flop loaded from the decode of the next step (`first_d`).
 - Corrected output after a coefficient swap is shown at gate level on two channels (`two_stream`) and not on 16, because the 16-channel stream `proof_stream` needs about 12 hours in Icarus beside two layouts (`make gates`, 27 minutes for its first 10,000 of 275,133 cycles), an estimated 8 to 9 hours alone, and no run has finished.
 - Paths between units are timed only before placement by `make synth`, because the units are laid out alone.
 - `hk_chol_subst` is simulated at its layout size alone (`chol_subst`), because `hk_chol_factor` does not build with four lanes at a 16-element subarray.
 - The `default` arms of the state decoders of `hk_cov`, `hk_sfu_round` and `hk_sfu_solver` count as covered only from Verilator's evaluation of the power-up state at time zero, because no state reaches them after reset (verification document, What is counted).
-- The conversion functions of `hk_pkg` are measured by coverage in part only, because Verilator 5.052 does not count an `if` arm that ends in `return`.
+- Functions with an `if` arm that ends in `return` are measured by coverage in part only, because Verilator 5.052 does not count such an arm and often puts no counter on the rest of the function. They are the conversions `hk_f32_to_f16` and `hk_f16_to_f32` of `hk_pkg`, `saturate` of `hk_iqc`, `split_remainder` and `remainder_value` of `hk_chol_factor` and `jam_shift` of `hk_sfu_solver`, whose ten such arms are `uncounted` exclusions in `dv/coverage/exclusions.tsv`.
 - The solver's check of a nonfinite `rsqrt(D)` is excluded from coverage as forced, because 16-bit samples cannot reach it once D has passed its finite and positive check.
 - The whole-top cover task `top_order_deep_cover` does not reach a record being written, because at its depth of 420 cycles each step of the SMT solver takes more than a minute and the task stops at the 900 s limit of `make formal` (marked known in its file). The task must still reach the two-rows and last-denominator covers, which its file names and `make formal` checks in the log, so the harness is shown to allow every step up to the last denominator of a request and not its record.
-- A reset in mid-operation is checked by the testbenches alone, because every proof applies reset in the first cycle only, at the proof size (verification document, Not proved).
+- A reset in mid-operation is checked by the testbenches alone, because every proof applies reset in the first cycle only, `chol_production` at production size and the others at the proof size (verification document, Not proved).
+- `ReadNotWritten` of the RAMs of `hk_chol` (factor store and Z files) is proved at the proof and production sizes and not at the layout sizes of its parts (`hk_chol_factor` with an 8-element subarray, `hk_chol_subst` with four lanes and 64 angles), and that of the corrector's sum store at 16 channels and not at the two of the `hk_iqc` layout, because no proof is built with the layout defines. At those sizes the wrapper's own assertion checks it in simulation (`chol_sub8`, `chol_subst`, `iqc_two`).
+- The whole-top proof `top_order` runs at the proof size only, with the corrector (`hk_iqc`, `hk_sfu_solver`) and the arithmetic cut, so it proves the order, count and time of records and not their values or the corrector, because it is a proof of control, which no cut value reaches (verification document, Whole-top proof). Record values are checked against the model in simulation, and the corrector's swap rule by its own proof `iqc_swap`.
 - That a lane result depends only on its own operation is shown by simulation and not proved, because a bounded comparison of two lanes did not finish in ten minutes.
-- Below a diagonal loading of about 0.0005 a noiseless rank-two row overflows the clamped binary16 factor and its request returns NaN denominators and no peaks, and at 0.0001 the hit rate falls to 490 of 500, because the factor of a nearly singular covariance leaves the binary16 range (verification document, Precision study, runs of the study's loading option, not of a make target).
-- Six terms of the Latency bound (calibration, forward-backward, column, special-function, spectrum and write cycles) and the lane drains after the last covariance and substitution issue are read from the design's package by the benches, because the specification names those terms without a figure (the benches check only that each drain is at least the six lane stages), and the unit benches `tb_ctl` and `tb_snap` still take the queue depth and the reads outstanding from the package, because only the top-level benches hold the required figures.
+- Below a diagonal loading of about 0.0005 the request of a single noiseless tone overflows the clamped binary16 factor and returns NaN denominators and no peaks, and in the two-target trials at a loading of 0.0001 the hit rate falls to 490 of 500, because the factor of a nearly singular covariance leaves the binary16 range (verification document, Precision study, the trials from `dv/model/precision.py --lam`, not from a make target).
+- Six terms of the Latency bound (calibration, forward-backward, column, special-function, spectrum and write cycles) and the lane drains after the last covariance and substitution issue are read from the design's package by the benches, because the specification names those terms without a figure (the benches check only that each drain is at least the six lane stages), and the unit benches `tb_ctl` and `tb_snap` take the queue depth and the reads outstanding from the package, because only the top-level benches hold the required figures.
 - The interrupt race tests take the cycle of the event from `irq_o` (`top_registers`, `iqc_top_race`) and `top_queue_race` checks push acceptance against STATUS only, because those tests do not hold a cycle-exact expectation of their own.
 - A write response later than 64 cycles after WLAST breaks the specification's Latency bound, because the result writer has one record in flight.
 - `make lint elab test` takes longer than its ten-minute aim, because `iqc_top_w18` alone runs for about ten minutes and its 2^18-frame window cannot be split.
 - Fewer comments of `rtl/` than the three quarters that the house style asks for are bare labels, because the rest explain hazards, schedules and timing choices.
-- The leading-zero count is written in nine places (`hk_cfma_lzc`, loops in `hk_cov_fadd`, `hk_cov_fmul`, `hk_cov_fb`, `hk_chol_factor`, `hk_spec` and the binary16 conversion of `hk_pkg`, a tree in `hk_snap_cal`, a function in `hk_sfu_recip`) and binary16 class tests are repeated outside `hk_pkg`, because sharing them changes units whose layout rows are of the present RTL.
-- Some names in `rtl/` break the house style (a local enum and two local packed structs in `hk_chol_factor` and `hk_snap_cal`, `exp_t` declared again in four files, flops named as ports without `_q` in `hk_cfma_real` and `hk_fp_round`, the abbreviation `cnt_q`), because renaming them changes units whose layout rows are of the present RTL.
+- The leading-zero count is written in nine places (`hk_cfma_lzc`, loops in `hk_cov_fadd`, `hk_cov_fmul`, `hk_cov_fb`, `hk_chol_factor`, `hk_spec` and the binary16 conversion of `hk_pkg`, a tree in `hk_snap_cal`, a function in `hk_sfu_recip`) and binary16 class tests are repeated outside `hk_pkg`, because sharing them changes units whose layout runs are of the present RTL (for `hk_snap`, runs that did not complete and its trial).
+- Some names in `rtl/` break the house style (a local enum and two local packed structs in `hk_chol_factor` and `hk_snap_cal`, three local packed structs of checker code in `hk_chol` (`ghost_issue_t`) and `hk_chol_chains` (`ghost_tag_t`, `ghost_entry_t`), `exp_t` declared again in four files, flops named as ports without `_q` in `hk_cfma_real` and `hk_fp_round`, the abbreviation `cnt_q`), because renaming them changes units whose layout runs are of the present RTL (for `hk_snap`, runs that did not complete and its trial).
 - No assertion bounds the corrector solver to its 8,192-cycle guard, and `hk_iqc_moments` does not assert that it starts a solve only while the solver is idle (the solver asserts it), because adding them changes units whose layout rows are of the present RTL.
