@@ -394,6 +394,40 @@ it is the number of records whose push found fewer than three free places.
        ``REQ_PUSH`` write, decided again after the reset: the first two
        complete without PSLVERR and take effect, the push is refused, and
        each effect must agree with its response
+   * - ``top_ring_counters``
+     - at proof size, 65,552 requests from one reset, so that the record
+       count and the tags pass 2^16. A ring of 2^15 records with
+       ``RING_RD`` at 0 must stop with exactly 32,768 records written, and
+       with ``RING_RD`` at 0x8000 with exactly 65,536, where ``RING_WR``
+       reads 0 and n - ``RING_RD`` modulo 2^16 is 2^15 again. ``STATUS``
+       and ``REQ_TAG`` are read at each stop, ``RING_RD`` at 0 releases the
+       writer, and every record is compared with the model, with its
+       address modulo the ring size and its tag modulo 2^16. The count
+       cannot be shortened by a register, so the test runs about 21.5
+       million cycles
+   * - ``top_ring_rd_race``
+     - at proof size, a one-record ring and a ``RING_RD`` write swept cycle
+       by cycle across the cycle in which the writer checks for space,
+       taken from a reference trial as the cycle before it offers the
+       record, in trials that repeat cycle for cycle from reset. A write
+       that takes the space away must hold the record exactly when its
+       setup cycle is before the check, and a write that gives the space
+       must let the record go in the reference cycle when its setup cycle
+       is before the check and two cycles after its setup cycle otherwise.
+       A held record must go two cycles after the setup cycle of the write
+       that releases it (interface, Where requests meet)
+   * - ``top_irq_masks``
+     - at proof size, ``REQ_FLAGGED`` and ``WRITE_ERR`` from flagged
+       records and records answered SLVERR, then ``IQC_REJECT``,
+       ``IQC_OVERRUN`` and ``IQC_SWAP`` from two windows of 2^14 frames
+       and a chirp marker. Each bit is masked, enabled alone, kept through
+       writes of one to every other bit (``DONE`` among them), masked under
+       every other enable and cleared by a write of one. The bench keeps
+       ``IRQ_STATUS`` and ``IRQ_ENABLE`` as the interface defines them and
+       compares ``irq_o`` with them in every cycle, except while a window is
+       solved, whose cycle it does not know. The swap is timed from the
+       marked sample on the ADC ports, so the line must rise in the third
+       cycle after it
    * - ``top_axi_order``
      - at production size, a subordinate that takes a record's address
        only after all its data and one that takes data only after the

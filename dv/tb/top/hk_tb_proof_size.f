@@ -9,6 +9,9 @@ dv/tb/tb_top_registers.sv
 dv/tb/tb_top_reset.sv
 dv/tb/tb_top_ring.sv
 dv/tb/tb_top_ring_limits.sv
+dv/tb/tb_top_ring_counters.sv
+dv/tb/tb_top_ring_rd_race.sv
+dv/tb/tb_top_irq_masks.sv
 dv/tb/tb_top_shared.sv
 dv/tb/tb_iqc_top_race.sv
 dv/tb/tb_iqc_top_reject.sv

@@ -11,6 +11,9 @@ module hk_tb_proof_size;
   tb_top_reset u_top_reset ();
   tb_top_ring u_top_ring ();
   tb_top_ring_limits u_top_ring_limits ();
+  tb_top_ring_counters u_top_ring_counters ();
+  tb_top_ring_rd_race u_top_ring_rd_race ();
+  tb_top_irq_masks u_top_irq_masks ();
   tb_top_shared u_top_shared ();
   tb_iqc_top_race u_iqc_top_race ();
   tb_iqc_top_reject u_iqc_top_reject ();
@@ -56,6 +59,21 @@ module hk_tb_proof_size;
   initial begin
     if (!chosen("top_ring_limits")) @(never);
     u_top_ring_limits.main();
+  end
+
+  initial begin
+    if (!chosen("top_ring_counters")) @(never);
+    u_top_ring_counters.main();
+  end
+
+  initial begin
+    if (!chosen("top_ring_rd_race")) @(never);
+    u_top_ring_rd_race.main();
+  end
+
+  initial begin
+    if (!chosen("top_irq_masks")) @(never);
+    u_top_irq_masks.main();
   end
 
   initial begin
