@@ -175,7 +175,7 @@ and memory are of our 8-core, 23 GB build machine.
 - Six terms of the Latency bound (calibration, forward-backward, column, special-function, spectrum and write cycles) and the lane drains after the last covariance and substitution issue are read from the design's package by the benches, because the specification names those terms without a figure (the benches check only that each drain is at least the six lane stages), and the unit benches `tb_ctl` and `tb_snap` take the queue depth and the reads outstanding from the package, because only the top-level benches hold the required figures.
 - The interrupt race tests take the cycle of the event from `irq_o` (`top_registers`, `iqc_top_race`) and `top_queue_race` checks push acceptance against STATUS only, because those tests do not hold a cycle-exact expectation of their own.
 - A write response later than 64 cycles after WLAST breaks the specification's Latency bound, because the result writer has one record in flight.
-- `make lint elab test` takes longer than its ten-minute aim, because `iqc_top_w18` alone runs for about ten minutes and its 2^18-frame window cannot be split.
+- `make lint elab test` takes longer than its ten-minute aim, because `iqc_top_w18` alone runs for about ten minutes and its 2^18-frame window cannot be split, and `top_ring_counters` runs for about nine minutes, since no register presets the record count and all 65,552 requests of its 2^16 crossing run at the proof size.
 - Fewer comments of `rtl/` than the three quarters that the house style asks for are bare labels, because the rest explain hazards, schedules and timing choices.
 - The leading-zero count is written in nine places (`hk_cfma_lzc`, loops in `hk_cov_fadd`, `hk_cov_fmul`, `hk_cov_fb`, `hk_chol_factor`, `hk_spec` and the binary16 conversion of `hk_pkg`, a tree in `hk_snap_cal`, a function in `hk_sfu_recip`) and binary16 class tests are repeated outside `hk_pkg`, because sharing them changes units whose layout runs are of the present RTL (for `hk_snap`, runs that did not complete and its trial).
 - Some names in `rtl/` break the house style (a local enum and two local packed structs in `hk_chol_factor` and `hk_snap_cal`, three local packed structs of checker code in `hk_chol` (`ghost_issue_t`) and `hk_chol_chains` (`ghost_tag_t`, `ghost_entry_t`), `exp_t` declared again in four files, flops named as ports without `_q` in `hk_cfma_real` and `hk_fp_round`, the abbreviation `cnt_q`), because renaming them changes units whose layout runs are of the present RTL (for `hk_snap`, runs that did not complete and its trial).
