@@ -427,6 +427,43 @@ it is the number of records whose push found fewer than three free places.
        fall to that edge the address and data pins of every steering bank
        must hold and their enables must not rise, and after the reset every
        steering word must read as loaded
+   * - ``top_rule_row_wrap``
+     - at production size, rows at 0xffffffc0 and 0xffffff80, whose later
+       bursts continue at address 0, a row that ends at the top of the
+       address space and one at address 0, each alone. Every read burst
+       must be at the row address plus 64 bytes per burst modulo 2^32, and
+       every record must be the model's
+   * - ``top_rule_window_restart``
+     - at proof size, with estimation and correction on, a window in
+       progress broken by a sequence error that a channel 0 sample raises,
+       followed by the first window of ``iqc_race_samples.txt``. The set
+       must be the model's set 0 of ``iqc_race_sets.txt``, so the new window
+       starts at that sample. A chirp marker on a later channel 0 sample
+       that is again out of order must swap the set in, and that sample and
+       the later ones must be corrected with it. Beats, counters, reasons,
+       status bits and active coefficients are checked
+   * - ``top_rule_saturation``
+     - at proof size, the ``iqc_seq`` stream against the model, then
+       full-scale samples on every channel under the model's coefficients
+       of its last checkpoint, with DC offsets of both signs. dI and yQ
+       leave the 16-bit range on both sides, and some yQ differ when dI is
+       saturated first, which the bench counts from the model's
+       coefficients. Every beat must follow the correction formula with
+       exact 17-bit differences
+   * - ``top_rule_solver_busy``
+     - at proof size, one window of 2^14 frames twice from reset, with
+       ``IQC_STATUS`` read back to back from eight cycles before the last
+       sample until the set is pending, one cycle apart in the two runs.
+       Reads set up before the fifth cycle after the last sample must show
+       neither bit and every later one exactly one of busy and pending, the
+       change at the cycle of the solve that ``irq_o`` gives, within 8,192
+       cycles of the last sample
+   * - ``top_rule_solved_clear``
+     - at proof size, one window of 2^14 frames per run, the first timing
+       the solve from ``irq_o``, then a write of one to ``IQC_SOLVED`` set
+       up from three cycles before to three after the solve. The bit must
+       stay set exactly when the set becomes pending in or after the setup
+       cycle of the write
 
 Every design that ``make pnr`` lays out is simulated at its layout
 defines: ``hk_iqc`` by ``iqc_two``, ``hk_cfma`` by ``cfma_one``, ``hk_cov``

@@ -254,3 +254,26 @@ task automatic measure_image_rejection(input string name, input int unsigned len
   check(channels_seen == HK_CHANNELS, $sformatf(
         "image rejection measured on %0d of %0d channels", channels_seen, HK_CHANNELS));
 endtask
+
+// -----------------------------------------------------------------------------
+// CORRECTION FORMULA
+// -----------------------------------------------------------------------------
+// The beat that the specification's correction gives for a sample with the
+// given active coefficients (Ingest and correction). The differences are
+// exact 17-bit values, and yQ takes dI before any saturation.
+function automatic logic [31:0] corrected_beat(input logic [31:0] c_iq, input logic [31:0] c_qq,
+                                               input logic [31:0] dc, input logic [15:0] x_i,
+                                               input logic [15:0] x_q);
+  longint difference_i;
+  longint difference_q;
+  longint sum;
+  longint y_i;
+  longint y_q;
+  difference_i = longint'($signed(x_i)) - longint'($signed(dc[15:0]));
+  difference_q = longint'($signed(x_q)) - longint'($signed(dc[31:16]));
+  sum = longint'($signed(c_iq)) * difference_i + longint'($signed(c_qq)) * difference_q + 8192;
+  y_q = sum >>> 14;
+  y_i = (difference_i > 32767) ? 32767 : (difference_i < -32768) ? -32768 : difference_i;
+  y_q = (y_q > 32767) ? 32767 : (y_q < -32768) ? -32768 : y_q;
+  return {y_q[15:0], y_i[15:0]};
+endfunction

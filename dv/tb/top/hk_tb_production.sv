@@ -13,6 +13,7 @@ module hk_tb_production;
   tb_iqc_top u_iqc_top ();
   tb_iqc_top_corners u_iqc_top_corners ();
   tb_iqc_top_w18 u_iqc_top_w18 ();
+  tb_top_rule_row_wrap u_top_rule_row_wrap ();
 
   // PROGRAM CHOICE
   `include "hk_tb_choice.svh"
@@ -65,5 +66,10 @@ module hk_tb_production;
   initial begin
     if (!chosen("iqc_top_w18")) @(never);
     u_iqc_top_w18.main();
+  end
+
+  initial begin
+    if (!chosen("top_rule_row_wrap")) @(never);
+    u_top_rule_row_wrap.main();
   end
 endmodule

@@ -12,4 +12,8 @@ dv/tb/tb_top_ring_limits.sv
 dv/tb/tb_top_shared.sv
 dv/tb/tb_iqc_top_race.sv
 dv/tb/tb_iqc_top_reject.sv
+dv/tb/tb_top_rule_saturation.sv
+dv/tb/tb_top_rule_solved_clear.sv
+dv/tb/tb_top_rule_solver_busy.sv
+dv/tb/tb_top_rule_window_restart.sv
 dv/tb/top/hk_tb_proof_size.sv

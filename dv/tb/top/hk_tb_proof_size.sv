@@ -14,6 +14,10 @@ module hk_tb_proof_size;
   tb_top_shared u_top_shared ();
   tb_iqc_top_race u_iqc_top_race ();
   tb_iqc_top_reject u_iqc_top_reject ();
+  tb_top_rule_saturation u_top_rule_saturation ();
+  tb_top_rule_solved_clear u_top_rule_solved_clear ();
+  tb_top_rule_solver_busy u_top_rule_solver_busy ();
+  tb_top_rule_window_restart u_top_rule_window_restart ();
 
   // PROGRAM CHOICE
   `include "hk_tb_choice.svh"
@@ -71,5 +75,25 @@ module hk_tb_proof_size;
   initial begin
     if (!chosen("iqc_top_reject")) @(never);
     u_iqc_top_reject.main();
+  end
+
+  initial begin
+    if (!chosen("top_rule_saturation")) @(never);
+    u_top_rule_saturation.main();
+  end
+
+  initial begin
+    if (!chosen("top_rule_solved_clear")) @(never);
+    u_top_rule_solved_clear.main();
+  end
+
+  initial begin
+    if (!chosen("top_rule_solver_busy")) @(never);
+    u_top_rule_solver_busy.main();
+  end
+
+  initial begin
+    if (!chosen("top_rule_window_restart")) @(never);
+    u_top_rule_window_restart.main();
   end
 endmodule
