@@ -498,6 +498,33 @@ it is the number of records whose push found fewer than three free places.
        up from three cycles before to three after the solve. The bit must
        stay set exactly when the set becomes pending in or after the setup
        cycle of the write
+   * - ``top_rule_peak_ties``
+     - at proof size, nine requests of ``host_ties`` whose denominators tie,
+       each alone with its own steering table. A zero row, whose pivots all
+       clamp to the floor, and an impulse row, whose covariance is a
+       multiple of the identity, give every angle the same denominator. The
+       other rows give flat minima at both edges and inside, a plateau on a
+       falling slope, four equal peaks, two pairs of equal peaks, two zero
+       denominators with the power +infinity, equal denominators on both
+       sides of a NaN, and a real tone whose conjugate steering vectors
+       give two equal peaks. Every record must equal the model's bit for
+       bit, with and without backpressure, and carry the peaks, count and
+       equal powers that the peak rule gives, which the bench holds apart
+       from the model. The generator stops unless the model's peaks are
+       those of each case and a second reading of the rule agrees
+   * - ``top_rule_reject_pair``
+     - at proof size, the two windows of ``iqc_race_samples.txt`` four
+       times from reset, with ``IQC_REJECT0`` and ``IQC_REJECT1`` read back
+       to back in turn from eight cycles before each window's last sample
+       until the set is pending, one cycle later in each run. Every field
+       of both registers changes from the first set to the second. A read
+       set up at or before the cycle of the solve, which ``irq_o`` gives,
+       must return the old value of its register and a later one the
+       model's new value, so the later read of a pair is never the older.
+       Both registers must be read in every cycle from the one before the
+       solve to two after it, with pairs split across the change in both
+       orders, and each set must become pending in the same cycle of every
+       run
 
 Every design that ``make pnr`` lays out is simulated at its layout
 defines: ``hk_iqc`` by ``iqc_two``, ``hk_cfma`` by ``cfma_one``, ``hk_cov``

@@ -38,6 +38,12 @@ verification document, section "Vector files".
   with its own calibration and steering tables. The generator checks on the
   model's intermediate values that every request meets the corners its case
   names.
+* ``host_ties.txt`` with its ``_records.txt``, ``_rows.hex``, ``_cal.hex`` and
+  ``_steer.hex`` (proof size only): the requests of ``TIE_CASES``, whose Capon
+  denominators tie (specification, Spectrum and peaks), each alone with its
+  own steering table. The generator stops unless the model's peaks are the
+  ones each case names and the equal denominators it names are equal, and
+  unless a second reading of the peak rule gives the model's peaks.
 """
 
 import argparse
@@ -503,6 +509,140 @@ def arith_script(params, cases):
     return model
 
 
+# PEAK TIES
+# An impulse at element 3 of the proof-size row gives R = I exactly, so the
+# covariance is the loading times the identity after scaling, U is diagonal
+# and d[a] depends only on the magnitudes of steering vector a. Every vector
+# below holds one magnitude v in four phases, so equal v gives bit-equal
+# denominators and a larger v a larger one. A NaN magnitude puts a NaN in
+# element 0 and a zero magnitude gives d = +0.
+TIE_IMPULSE_ROW = [0, 0, 0, 0x00003C00, 0, 0, 0, 0]
+TIE_ZERO_ROW = [0] * 8
+TIE_TONE_ROW = [0x00003C00, 0, 0x0000BC00, 0, 0x00003C00, 0, 0x0000BC00, 0]
+TIE_LAMBDA = 0x211F
+
+# label, row, magnitudes per angle (None keeps the scenario table), peaks in
+# record order as the rule gives them, pairs of angles whose denominators
+# must be equal, and the flags and first power where they follow from the
+# case alone. The tone lies on the grid at angles 2 and 6, and its real row
+# gives a real covariance, so conjugate steering vectors see equal
+# denominators.
+TIE_CASES = [
+    ("zero row, every pivot clamped to the floor and every angle equal",
+     TIE_ZERO_ROW, [1.0] * 8, [0], [(0, 7), (3, 4)], 0x14, 0x30800000),
+    ("impulse row, covariance a multiple of the identity and every angle equal",
+     TIE_IMPULSE_ROW, [1.0] * 8, [0], [(0, 7), (1, 6)], 0x00, None),
+    ("flat minima at the left edge and inside",
+     TIE_IMPULSE_ROW, [0.5, 0.5, 1.0, 0.25, 0.25, 0.25, 0.75, 0.75], [3, 0],
+     [(0, 1), (3, 5)], 0x00, None),
+    ("plateau on a falling slope and a flat minimum at the right edge",
+     TIE_IMPULSE_ROW, [1.0, 0.75, 0.75, 0.5, 1.0, 1.0, 0.25, 0.25], [6, 3, 1],
+     [(1, 2), (4, 5), (6, 7)], 0x00, None),
+    ("four equal peaks",
+     TIE_IMPULSE_ROW, [0.25, 1.0, 0.25, 1.0, 0.25, 1.0, 0.25, 1.0], [0, 2, 4, 6],
+     [(0, 6), (2, 4)], 0x00, None),
+    ("two pairs of equal peaks",
+     TIE_IMPULSE_ROW, [1.0, 0.5, 1.0, 0.25, 1.0, 0.5, 1.0, 0.25], [3, 7, 1, 5],
+     [(3, 7), (1, 5)], 0x00, None),
+    ("two zero denominators and a flat shoulder",
+     TIE_IMPULSE_ROW, [1.0, 1.0, 0.0, 1.0, 1.0, 0.0, 1.0, 1.0], [2, 5, 0],
+     [(2, 5), (0, 7)], 0x00, None),
+    ("equal denominators on both sides of a NaN",
+     TIE_IMPULSE_ROW, [1.0, 0.5, math.nan, 0.5, 1.0, 0.75, 1.25, 1.5], [1, 3, 5],
+     [(1, 3)], None, None),
+    ("real tone at both signs of broadside sine 0.5 with conjugate steering vectors",
+     TIE_TONE_ROW, None, [2, 6], [(2, 6), (1, 7), (3, 5)], None, None),
+]
+
+
+def tie_vector(magnitude, angle, size):
+    """One magnitude in the phases 1, j, -1, -j, turned by the angle index."""
+    if math.isnan(magnitude):
+        return [fp.F16_QNAN] + tie_vector(1.0, angle, size)[1:]
+    part = fp.float_to_f16(magnitude)
+    negative = part ^ 0x8000
+    phases = [(part, 0), (0, part), (negative, 0), (0, negative)]
+    return [lane.pack_cf16(phases[(angle + i) % 4]) for i in range(size)]
+
+
+def tie_steering(params, magnitudes):
+    if magnitudes is None:
+        return list(scenario.steering_words(params))
+    words = []
+    for angle, magnitude in enumerate(magnitudes):
+        words.extend(tie_vector(magnitude, angle, params.sub_len))
+    return words
+
+
+def rule_peaks(dens, peaks):
+    """The peak rule and order of the specification read again from its text:
+    a non-NaN d[a] is a peak when every existing non-NaN neighbour b has a
+    larger d, or an equal one with b > a, and peaks go by d, then by angle."""
+    def value(word):
+        return None if fp.f32_is_nan(word) else fp.f32_sort_key(word)
+    found = []
+    for a, word in enumerate(dens):
+        here = value(word)
+        if here is None:
+            continue
+        left = value(dens[a - 1]) if a > 0 else None
+        right = value(dens[a + 1]) if a + 1 < len(dens) else None
+        if left is not None and not here < left:
+            continue
+        if right is not None and not here <= right:
+            continue
+        found.append((here, a))
+    return [a for _, a in sorted(found)][:peaks]
+
+
+def ties_script(params):
+    """Each case of TIE_CASES alone, with its own steering table, into an
+    eight-record ring."""
+    if params.sub_len != 4 or params.angles != 8 or params.row_len != 8:
+        raise ValueError("the tie cases are written for the proof size")
+    tables = [tie_steering(params, case[2]) for case in TIE_CASES]
+    model = host.HostModel(params=params, steer_tables=tables)
+    model.rows = [case[1] for case in TIE_CASES]
+    model.cal_tables = [request.identity_cal(params) for _ in TIE_CASES]
+    model.comment("denominator ties of the peak rule")
+    model.write(gen_request.REG_RING_BASE, gen_request.RING_BASE)
+    model.write(gen_request.REG_RING_LOG, 3)
+    model.write(gen_request.REG_CTRL, 1)
+    for k, (label, row, _, angles, pairs, flags, power) in enumerate(TIE_CASES):
+        inp = request.RequestInput(row=row, cal=model.cal_tables[k], steer=tables[k],
+                                   lam=TIE_LAMBDA, cell=0x900 + k, tag=model.tag)
+        result = request.run_request(inp, params, keep_trace=True)
+        dens = result.trace["d"]
+        if result.angles != angles:
+            raise RuntimeError("tie case %r: model peaks %s, the rule gives %s" % (
+                label, result.angles, angles))
+        if rule_peaks(dens, params.peaks) != result.angles:
+            raise RuntimeError("tie case %r: model peaks %s, second reading %s" % (
+                label, result.angles, rule_peaks(dens, params.peaks)))
+        for a, b in pairs:
+            if fp.f32_is_nan(dens[a]) or fp.f32_sort_key(dens[a]) != fp.f32_sort_key(dens[b]):
+                raise RuntimeError("tie case %r: d[%d] %08x and d[%d] %08x differ" % (
+                    label, a, dens[a], b, dens[b]))
+        if flags is not None and result.flags != flags:
+            raise RuntimeError("tie case %r: flags %02x, expected %02x" % (
+                label, result.flags, flags))
+        if power is not None and result.powers[0] != power:
+            raise RuntimeError("tie case %r: first power %08x, expected %08x" % (
+                label, result.powers[0], power))
+        print("top_peak_ties case %d (%s): flags %02x, peaks %s, powers %s, d %s" % (
+            k, label, result.flags, result.angles,
+            " ".join("%08x" % p for p in result.powers), " ".join("%08x" % d for d in dens)))
+        model.load_table(0, k)
+        model.load_table(1, k)
+        model.push_row(k, gen_request.ROW_BASE + gen_request.ROW_STRIDE * k, 0x900 + k,
+                       TIE_LAMBDA, comment=label)
+        model.drain()
+        model.read(gen_request.REG_IRQ_STATUS)
+        model.write(gen_request.REG_IRQ_STATUS, 0xF)
+    model.read(gen_request.REG_RING_WR)
+    return model
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
@@ -520,6 +660,13 @@ def main():
         write_lines(args.out, "host_arith_rows.hex", gen_request.table_lines(model.rows))
         write_lines(args.out, "host_arith_cal.hex", gen_request.table_lines(model.cal_tables))
         write_lines(args.out, "host_arith_steer.hex",
+                    gen_request.table_lines(model.steer_tables))
+        model = ties_script(params)
+        write_lines(args.out, "host_ties.txt", model.ops)
+        write_lines(args.out, "host_ties_records.txt", gen_request.records_lines(model))
+        write_lines(args.out, "host_ties_rows.hex", gen_request.table_lines(model.rows))
+        write_lines(args.out, "host_ties_cal.hex", gen_request.table_lines(model.cal_tables))
+        write_lines(args.out, "host_ties_steer.hex",
                     gen_request.table_lines(model.steer_tables))
     if not args.proof_size:
         writer = w18_stream()

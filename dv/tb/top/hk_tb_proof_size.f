@@ -19,4 +19,6 @@ dv/tb/tb_top_rule_saturation.sv
 dv/tb/tb_top_rule_solved_clear.sv
 dv/tb/tb_top_rule_solver_busy.sv
 dv/tb/tb_top_rule_window_restart.sv
+dv/tb/tb_top_rule_peak_ties.sv
+dv/tb/tb_top_rule_reject_pair.sv
 dv/tb/top/hk_tb_proof_size.sv

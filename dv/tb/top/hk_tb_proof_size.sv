@@ -21,6 +21,8 @@ module hk_tb_proof_size;
   tb_top_rule_solved_clear u_top_rule_solved_clear ();
   tb_top_rule_solver_busy u_top_rule_solver_busy ();
   tb_top_rule_window_restart u_top_rule_window_restart ();
+  tb_top_rule_peak_ties u_top_rule_peak_ties ();
+  tb_top_rule_reject_pair u_top_rule_reject_pair ();
 
   // PROGRAM CHOICE
   `include "hk_tb_choice.svh"
@@ -113,5 +115,15 @@ module hk_tb_proof_size;
   initial begin
     if (!chosen("top_rule_window_restart")) @(never);
     u_top_rule_window_restart.main();
+  end
+
+  initial begin
+    if (!chosen("top_rule_peak_ties")) @(never);
+    u_top_rule_peak_ties.main();
+  end
+
+  initial begin
+    if (!chosen("top_rule_reject_pair")) @(never);
+    u_top_rule_reject_pair.main();
   end
 endmodule
