@@ -109,9 +109,18 @@ names the test or run that covers it.
      - medium, silent corruption
      - W is captured at window start and travels with the sums. A new W
        takes effect at the next window start.
-     - ``iqc_top_corners`` change mid-window, ``iqc_top_w18`` change while
-       the window is solved, ``iqc`` writes 0 to 6 cycles after the last
-       sample of a window
+     - ``iqc`` (``solve_wlog_o`` equal to the solved window's W in every
+       cycle of every solve, WLOG moved to 15 to 18 in every cycle of two
+       solves, and WLOG written 0 to 6 cycles after the last sample of a
+       window), ``sfu`` (``solve_wlog_i`` moved from the cycle after the
+       start of a W = 18 and a W = 14 run, results of the W given with the
+       start), ``iqc_top_w18`` (W = 14 written after the last sample of the
+       W = 18 window, and reads right after the write show ``IQC_CTRL`` at
+       W = 14, the solver busy and ``IQC_SOLVED`` clear, then
+       ``IQC_SOLVED`` within the solver's bound and before the swap, and the
+       set of W = 18 against the model), ``iqc_top_ctrl`` (WLOG 15 written
+       within a W = 14 window and kept while it is solved, against the
+       model), ``iqc_top_corners`` (change mid-window)
    * - 10
      - With four stages after the input register a sample reaches the
        stream in cycle t+5.

@@ -233,8 +233,10 @@ it is the number of records whose push found fewer than three free places.
    * - ``sfu``
      - every exponent and class, three full significand sweeps, port
        priority, solver cases for every reject reason, W = 18 cases whose
-       products would overflow binary32 without the 2^-2W scaling, and a
-       forced infinite or NaN D
+       products would overflow binary32 without the 2^-2W scaling, a
+       forced infinite or NaN D, and ``solve_wlog_i`` moved from the cycle
+       after the start of a W = 18 and a W = 14 run, whose results must stay
+       those of the W given with the start
    * - ``cov``, ``cov_proof``, ``cov_lanes``, ``cov_fp``
      - normalized matrix, exponent, floor and flags bit for bit, including
        the mirror-pair case, and the binary32 datapath alone
@@ -252,8 +254,11 @@ it is the number of records whose push found fewer than three free places.
        calibration bit for bit
    * - ``iqc``
      - corrector pipeline cycle by cycle, discards, windows broken by
-       sequence errors, swaps and overrun, and WLOG written 0 to 6 cycles
-       after the last sample of a window
+       sequence errors, swaps and overrun, WLOG written 0 to 6 cycles
+       after the last sample of a window, ``solve_wlog_o`` equal to the W of
+       the solved window in every cycle from the solve start to its done
+       cycle, and two solves with WLOG moved to 15 to 18 in each of their
+       cycles
    * - ``iqc_two``
      - the ``iqc`` bench built with ``HK_LAYOUT_CHANNELS=2``, where in-order
        frames raise no sequence error, windows complete and sets swap, and a
@@ -295,7 +300,35 @@ it is the number of records whose push found fewer than three free places.
    * - ``iqc_top``, ``iqc_top_w18``, ``iqc_top_corners``
      - corrected stream bit for bit, image rejection, W = 18, reject reasons,
        missing chirp marker, window size changes, sequence errors,
-       backpressure and resets
+       backpressure and resets. In ``iqc_top_w18`` the write of W = 14 must
+       follow all 2^22 samples of the W = 18 window, reads right after it
+       must show ``IQC_CTRL`` with W = 14, the solver busy, no set pending
+       and ``IQC_SOLVED`` clear, and ``IQC_SOLVED`` must then be read within
+       8,192 cycles and a few more of the last sample, before any swap, with
+       one window counted
+   * - ``iqc_top_ctrl``
+     - at production size, ``IQC_CTRL`` written while samples arrive, each
+       write decided in the cycle of one sample (``A`` lines of the stream,
+       below) and applying from that sample. ``ESTIMATE_EN`` is set on the
+       first sample of a window, cleared on the sample after the last one
+       (the window is solved) and on the last one (it is discarded), and set
+       on channel 3 (the window waits for channel 0). ``WLOG`` is moved to
+       15 within a window and stays there while the window is solved at
+       W = 14, a ``WLOG`` of 19 is refused with ``CORRECT_EN`` unchanged,
+       and ``CORRECT_EN`` toggles with a set active, for four samples and
+       for ten frames. Every beat, both solved sets and seven register
+       checkpoints against the model, and the setup cycle of every write
+       against its sample
+   * - ``top_sfu_share``
+     - at production size, two windows of 2^14 frames solved and swapped
+       in while the 32-entry queue is kept full with requests that share
+       one calibration, on a 64-cycle memory with four reads outstanding.
+       Every record bit for bit and every beat and register checkpoint
+       against the model, latency and request period against the targets
+       and the Latency bound, each solve at most 8,192 cycles long as
+       ``solve_busy_o`` of the special-function unit shows it, with the
+       Cholesky or spectrum unit issuing to the unit and the queue read full
+       during each solve
    * - ``top_arith``
      - at proof size, the requests of ``dv/tests/cases/top_arith.txt``:
        calibrated parts whose exact value lies below 2^-14 and rounds to a
@@ -984,14 +1017,21 @@ testbench first writes ``sel`` to ``IQC_COEF_SEL``. The read value masked by
 ``mask`` must equal ``value``. The corrector bits of ``IRQ_STATUS`` are
 compared, so the testbench must not clear them during the run.
 
+An ``A word err`` line writes ``IQC_CTRL`` without pausing the replay. The
+write's setup cycle is the cycle of the next ``D`` line, so the write applies
+from that line's sample, and ``PSLVERR`` must equal ``err``. The testbench
+checks that setup cycle at the ports, so a write that the bus could not
+start in time fails. Such lines are at least four ``D`` lines apart and
+never follow a pause directly.
+
 The run solves three windows of 2^14 frames with rejections of every kind,
 restarts a window after a sequence error, changes ``WLOG`` mid-window,
 discards a window by clearing the estimation enable, misses chirp markers
 while a set is pending (overrun), stalls the sink, and ends with a reset in
 mid-window. ``--iqc-acceptance`` adds ``iqc_accept_*`` files in the same
 format for the 2^16-sample image-rejection case.
-``dv/tb/gen_top_vectors.py`` writes ``iqc_w18_*``, ``iqc_seq_*`` and
-``iqc_reject_*`` in the same format, and for ``iqc_top_race`` the samples of two windows
+``dv/tb/gen_top_vectors.py`` writes ``iqc_w18_*``, ``iqc_seq_*``,
+``iqc_reject_*``, ``iqc_ctrl_*`` and ``iqc_share_*`` in the same format, and for ``iqc_top_race`` the samples of two windows
 (``iqc_race_samples.txt``) and the sets the solver gives for them
 (``iqc_race_sets.txt``).
 

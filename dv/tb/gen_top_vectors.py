@@ -28,6 +28,19 @@ verification document, section "Vector files".
   must be ignored, the second with correction off until after its swap. A
   reset with the fourth set pending ends the run, and a chirp marker after
   it must swap nothing. The generator checks every channel's reason.
+* ``iqc_ctrl_in.txt``, ``iqc_ctrl_out.txt``, ``iqc_ctrl_regs.txt``: windows
+  of 2^14 frames with ``IQC_CTRL`` written while samples arrive, as ``A
+  word err`` lines that do not pause the replay. Each write is decided in
+  the cycle of the next ``D`` line and applies from that sample on. The
+  writes set and clear ``ESTIMATE_EN`` on the first and last sample of a
+  window and next to them, change ``WLOG`` within a window
+  and while it is solved, toggle ``CORRECT_EN`` with a set active, and try
+  a ``WLOG`` of 19. The generator checks that a window one frame earlier or
+  later gives another set.
+* ``iqc_share_in.txt``, ``iqc_share_out.txt``, ``iqc_share_regs.txt``: two
+  windows of 2^14 frames back to back, each set swapped in at a chirp marker
+  after the solver's bound, with no reset, for a run beside a full request
+  queue.
 * ``iqc_race_samples.txt`` and ``iqc_race_sets.txt``: two windows of 2^14
   frames as ``channel x_i x_q`` lines in input order, and per set and
   channel ``set channel reason c_iq c_qq dc_i dc_q`` as the solver gives
@@ -146,6 +159,141 @@ def w18_stream(seed=18):
         raise RuntimeError("no chirp marker fitted after the solve guard")
     writer.idle(16, ready=1)
     writer.check()
+    return writer
+
+
+def timed_ctrl(writer, word):
+    """An IQC_CTRL write decided in the cycle of the next sample line, without a pause."""
+    ok = writer.model.write_ctrl(word)
+    writer.lines.append("A %08x %d" % (word, 0 if ok else 1))
+
+
+def _window_set(x_i, x_q, first, wlog):
+    sums = [iqsignal.moment_sums(x_i[chan, first:first + (1 << wlog)],
+                                 x_q[chan, first:first + (1 << wlog)])
+            for chan in range(iqc.CHANNELS)]
+    reasons, coefs, _ = iqc.solve_set(sums, wlog)
+    return reasons, coefs
+
+
+def ctrl_stream(seed=53, wlog=iqc.WLOG_MIN):
+    """IQC_CTRL written while samples arrive, each write timed on one sample."""
+    rng = np.random.default_rng(seed)
+    window = 1 << wlog
+    guard = (iqc.SOLVE_GUARD + 64) // iqc.CHANNELS + 8
+    start_a = 10                        # estimation on at channel 0, window A starts here
+    wide_a = start_a + 2000             # WLOG 15 within window A
+    refused = start_a + 3000            # WLOG 19, refused
+    end_a = start_a + window - 1        # estimation off on the next sample
+    swap_a = end_a + 1 + guard
+    correct_on = swap_a + 50            # on at channel 7
+    correct_blip = swap_a + 80          # off at channel 0, on again at channel 4
+    start_c = swap_a + 200              # estimation on at channel 0, W 14
+    blip_c = start_c + 5000             # correction off for ten frames
+    end_c = start_c + window - 1        # estimation off on the last sample
+    start_d = end_c + 2                 # estimation on at channel 3 of end_c + 1
+    end_d = start_d + window - 1
+    swap_d = end_d + 1 + guard
+    total = swap_d + 200
+    x_i, x_q = gen_iqc.channel_samples(rng, gen_iqc.channel_plan(rng)[0], total)
+    # frames whose samples tell a window start one frame off
+    for frame in (start_a, end_c + 1):
+        x_i[:, frame] = 29000
+        x_q[:, frame] = -29000
+    for first, other, label in ((start_a, start_a + 1, "A"), (start_d, start_d - 1, "D")):
+        if _window_set(x_i, x_q, first, wlog) == _window_set(x_i, x_q, other, wlog):
+            raise RuntimeError("window %s one frame off gives the same set" % label)
+
+    # write -> (frame, channel, correct, estimate, wlog)
+    writes = {
+        (start_a, 0): (False, True, wlog),
+        (wide_a, 6): (False, True, wlog + 1),
+        (refused, 2): (True, True, iqc.WLOG_MAX + 1),
+        (end_a + 1, 0): (False, False, wlog + 1),
+        (correct_on, 7): (True, False, wlog + 1),
+        (correct_blip, 0): (False, False, wlog + 1),
+        (correct_blip, 4): (True, False, wlog + 1),
+        (start_c, 0): (True, True, wlog),
+        (blip_c, 9): (False, True, wlog),
+        (blip_c + 10, 9): (True, True, wlog),
+        (end_c, 15): (True, False, wlog),
+        (end_c + 1, 3): (True, True, wlog),
+    }
+    writer = gen_iqc.StreamWriter(rng)
+    writer.idle(4, ready=1)
+    writer.config(iqc.ctrl_word(False, False, wlog))
+    writer.check()
+    writer.idle(4, ready=1)
+    for frame in range(total):
+        chirp = frame in (swap_a, swap_d)
+        if chirp or frame == end_c + 40:
+            writer.check()
+            writer.idle(4, ready=1)
+        for chan in range(iqc.CHANNELS):
+            if (frame, chan) in writes:
+                timed_ctrl(writer, iqc.ctrl_word(*writes[(frame, chan)]))
+            writer.sample(chan, int(x_i[chan, frame]), int(x_q[chan, frame]),
+                          1 if chirp and chan == 0 else 0)
+        if chirp:
+            writer.check()
+            writer.idle(4, ready=1)
+    writer.idle(16, ready=1)
+    writer.check()
+
+    # the bench needs a sample line before each write and four between writes
+    since_write = since_pause = 0
+    for line in writer.lines:
+        if line.startswith("D"):
+            since_write += 1
+            since_pause += 1
+        elif line.startswith("A"):
+            if since_write < 4 or since_pause < 1:
+                raise RuntimeError("timed IQC_CTRL writes too close in the ctrl stream")
+            since_write = 0
+        else:
+            since_pause = 0
+
+    model = writer.model
+    solved = model.solved
+    if len(solved) != 2 or model.swaps != 2 or [s.wlog for s in solved] != [wlog, wlog]:
+        raise RuntimeError("ctrl stream solved %d windows and swapped %d sets" % (
+            len(solved), model.swaps))
+    for entry, first in zip(solved, (start_a, start_d)):
+        if (entry.reasons, entry.coefs) != _window_set(x_i, x_q, first, wlog):
+            raise RuntimeError("ctrl stream window from frame %d solved otherwise" % first)
+        if entry.mask == 0:
+            raise RuntimeError("ctrl stream window from frame %d rejects every channel" % first)
+    return writer
+
+
+def share_stream(seed=61, wlog=iqc.WLOG_MIN):
+    """Two windows back to back, each swapped in at a marker once its guard has passed."""
+    rng = np.random.default_rng(seed)
+    window = 1 << wlog
+    guard = (iqc.SOLVE_GUARD + 64) // iqc.CHANNELS + 8
+    swaps = (window + guard, 2 * window + guard)
+    total = swaps[1] + 200
+    x_i, x_q = gen_iqc.channel_samples(rng, gen_iqc.channel_plan(rng)[1], total)
+    writer = gen_iqc.StreamWriter(rng)
+    writer.stall_rate = 0.00005
+    writer.idle(4, ready=1)
+    writer.config(iqc.ctrl_word(True, True, wlog))
+    writer.check()
+    for frame in range(total):
+        chirp = frame in swaps
+        if chirp:
+            writer.check()                        # the set pending, its reasons visible
+        for chan in range(iqc.CHANNELS):
+            writer.sample(chan, int(x_i[chan, frame]), int(x_q[chan, frame]),
+                          1 if chirp and chan == 0 else 0)
+        if chirp:
+            writer.check()                        # swapped in
+    writer.idle(16, ready=1)
+    writer.check()
+    model = writer.model
+    if model.windows != 2 or model.swaps != 2 or 0 in [entry.mask for entry in model.solved]:
+        raise RuntimeError("share stream solved %d windows and swapped %d sets" % (
+            model.windows, model.swaps))
     return writer
 
 
@@ -536,6 +684,18 @@ def main():
         write_lines(args.out, "iqc_reject_regs.txt", writer.checks)
         for entry in writer.model.solved:
             print("iqc_reject window: mask %04x reasons %s" % (entry.mask, entry.reasons))
+        writer = ctrl_stream()
+        write_lines(args.out, "iqc_ctrl_in.txt", writer.lines)
+        write_lines(args.out, "iqc_ctrl_out.txt", writer.output_lines())
+        write_lines(args.out, "iqc_ctrl_regs.txt", writer.checks)
+        print("iqc_ctrl: %d lines, masks %s" % (
+            len(writer.lines), ["%04x" % entry.mask for entry in writer.model.solved]))
+        writer = share_stream()
+        write_lines(args.out, "iqc_share_in.txt", writer.lines)
+        write_lines(args.out, "iqc_share_out.txt", writer.output_lines())
+        write_lines(args.out, "iqc_share_regs.txt", writer.checks)
+        print("iqc_share: %d lines, masks %s" % (
+            len(writer.lines), ["%04x" % entry.mask for entry in writer.model.solved]))
         samples, sets = race_windows()
         write_lines(args.out, "iqc_race_samples.txt", samples)
         write_lines(args.out, "iqc_race_sets.txt", sets)

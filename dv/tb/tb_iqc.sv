@@ -127,6 +127,9 @@ module tb_iqc;
   int passthrough_altered = 0;  // disabled correction with a non-identity set
   int window_resets = 0;  // resets with a moment window open
   int late_wlog_windows = 0;  // windows followed by a WLOG write near the solve start
+  int solve_wlog_checked = 0;  // solve cycles with solve_wlog_o compared
+  int solve_wlog_moved = 0;  // of them, cycles with the register at another W
+  int mid_solve_windows = 0;  // solves with the register moved in every cycle
   int swaps_at_window_reset = 0;  // swap count at the last of them
 
   function automatic void fail(string message);
@@ -256,6 +259,7 @@ module tb_iqc;
   longint model_sums[Channels][5];
   longint expect_buffer[Channels][5];
   int expect_wlog;
+  int solve_wlog_latched;  // W of the window the solve works on
   longint expect_start_cycle;
   iqc_evt_t expect_evt;
 
@@ -375,6 +379,7 @@ module tb_iqc;
           if (solve_wlog_o !== 5'(expect_wlog)) begin
             fail($sformatf("solve_wlog %0d, expected %0d", solve_wlog_o, expect_wlog));
           end
+          solve_wlog_latched = expect_wlog;
           solver_state = SOLVER_WAIT;
           solver_timer = $urandom_range(1, 4);
         end
@@ -589,6 +594,23 @@ module tb_iqc;
     #1;
     checks++;
     expected_coef = model_coef(int'(coef_sel_i));
+
+    // The solver may read W in any cycle of its run, so solve_wlog_o must
+    // hold the W of the solved window from the start to the done cycle,
+    // whatever the register holds meanwhile.
+    if (rst_ni && (solver_state != SOLVER_IDLE || solve_done_i)) begin
+      checks++;
+      solve_wlog_checked++;
+      if (int'(cfg_i.wlog) != solve_wlog_latched) solve_wlog_moved++;
+      if (solve_wlog_o !== 5'(solve_wlog_latched)) begin
+        fail($sformatf(
+             "solve_wlog %0d in the solve of a W %0d window, register at %0d",
+             solve_wlog_o,
+             solve_wlog_latched,
+             cfg_i.wlog
+             ));
+      end
+    end
     if (coef_o !== expected_coef) begin
       fail($sformatf("coef_o of channel %0d is %h, not %h", coef_sel_i, coef_o, expected_coef));
     end
@@ -730,6 +752,36 @@ module tb_iqc;
     idle_cycles(100);
   endtask
 
+  // Whole windows of W 14 in order, the input idle after each one while it
+  // is solved, and the register moved to another W in every cycle of the
+  // solve. The solve must keep W 14, and W 14 is restored before the next
+  // window starts.
+  task automatic mid_solve_wlog_writes(int windows);
+    int solves_before;
+    gap_pct = 0;
+    disorder_pct = 0;
+    chirp_pct = 0;
+    settings.estimate_en = 1'b0;
+    idle_cycles(4);
+    run_to_channel(0);
+    settings.wlog = 5'd14;
+    settings.estimate_en = 1'b1;
+    for (int k = 0; k < windows; k++) begin
+      solves_before = solves;
+      for (longint frame = 0; frame < (longint'(1) << 14); frame++) begin
+        for (int channel = 0; channel < Channels; channel++) drive(channel, 1'b0);
+      end
+      while (solves == solves_before) begin
+        if (solver_state != SOLVER_IDLE) settings.wlog = 5'($urandom_range(15, 18));
+        idle_cycles(1);
+      end
+      settings.wlog = 5'd14;
+      idle_cycles(2);
+      mid_solve_windows++;
+    end
+    idle_cycles(100);
+  endtask
+
   task automatic finish_test();
     $display("MEASURED iqc cycles %0d, checks %0d, beats %0d checked, %0d accepted", cycle, checks,
              beats_checked, beats_accepted);
@@ -741,6 +793,9 @@ module tb_iqc;
              window_resets, swaps - swaps_at_window_reset);
     $display("MEASURED iqc windows with a WLOG write 0 to 6 cycles after their last sample %0d",
              late_wlog_windows);
+    $display("MEASURED iqc solve cycles with solve_wlog_o checked %0d, with the register moved %0d",
+             solve_wlog_checked, solve_wlog_moved);
+    $display("MEASURED iqc solves with the register moved in every cycle %0d", mid_solve_windows);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
       $finish;
@@ -903,6 +958,17 @@ module tb_iqc;
             late_wlog_windows,
             windows_checked - windows_before
             ));
+
+    // WLOG moved in every cycle while a window is solved
+    windows_before = windows_checked;
+    mid_solve_wlog_writes(2);
+    require(mid_solve_windows == 2 && windows_checked == windows_before + 2, $sformatf(
+            "%0d windows solved with the register moving, %0d windows checked",
+            mid_solve_windows,
+            windows_checked - windows_before
+            ));
+    require(solve_wlog_moved >= 40, $sformatf(
+            "%0d solve cycles with the register at another W", solve_wlog_moved));
     finish_test();
   end
 

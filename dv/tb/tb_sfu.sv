@@ -473,6 +473,33 @@ module tb_sfu;
   endtask
 
   // ---------------------------------------------------------------------------
+  // W CHANGE DURING A SOLVE
+  // ---------------------------------------------------------------------------
+  // The solver works on one window with its W (specification, Solver), so
+  // solve_wlog_i may move once the start is taken. From the cycle after the
+  // start the port holds other_wlog, or alternates between other_wlog and
+  // other_wlog + 1, and every result must still be that of the run's W.
+  int unsigned     wlog_change_runs;
+  longint unsigned wlog_moved_cycles;
+
+  task automatic solve_with_wlog_change(int unsigned run, int unsigned other_wlog, bit alternate);
+    automatic int unsigned done_before = solve_runs_done;
+    automatic int unsigned step = 0;
+    mode_percent = 60;
+    mode = MODE_TRAFFIC;
+    start_run(run);
+    while (solve_runs_done == done_before) begin
+      solve_wlog <= HK_WLOG_W'(other_wlog + ((alternate && step % 2 == 1) ? 1 : 0));
+      step++;
+      @(posedge clk);
+      if (solve_busy && solve_wlog != HK_WLOG_W'(run_wlog[run])) wlog_moved_cycles++;
+    end
+    solve_wlog <= HK_WLOG_W'(run_wlog[run]);
+    wlog_change_runs++;
+    drain();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
   longint unsigned solve_cycles_idle;
@@ -546,6 +573,8 @@ module tb_sfu;
     last_port = PORT_NONE;
     mode = MODE_IDLE;
     release_pending = 1'b0;
+    wlog_change_runs = 0;
+    wlog_moved_cycles = 0;
     solve_start = 1'b0;
     solve_wlog = '0;
     chol_req = '0;
@@ -605,6 +634,12 @@ module tb_sfu;
     repeat (2000) @(posedge clk);
     solve_with_traffic(2, 40, solve_cycles);
 
+    // W moved on the port during a solve, at W 18 and at W 14
+    for (int unsigned run = 0; run < run_count; run++) begin
+      if (run_label[run] == "w18_fullscale") solve_with_wlog_change(run, 14, 1'b0);
+      if (run_label[run] == "w14_balanced_imbalanced") solve_with_wlog_change(run, 17, 1'b1);
+    end
+
     // full significand sweeps, one issue per cycle
     run_sweeps();
 
@@ -619,6 +654,15 @@ module tb_sfu;
              reasons_seen[0], reasons_seen[1], reasons_seen[2], reasons_seen[3], reasons_seen[4]);
     $display("MEASURED sfu solver cycles %0d idle, %0d with 95%% traffic", solve_cycles_idle,
              solve_cycles_busy);
+    $display("MEASURED sfu solver runs with W moved after the start %0d, busy cycles with W moved %0d",
+             wlog_change_runs, wlog_moved_cycles);
+    if (wlog_change_runs != 2 || wlog_moved_cycles < 100) begin
+      report_error($sformatf(
+                   "%0d runs with W moved, %0d busy cycles with W moved",
+                   wlog_change_runs,
+                   wlog_moved_cycles
+                   ));
+    end
     if (errors != 0 || results_checked == 0 || solve_channels_checked == 0 ||
         sweep_total == 0) begin
       $display("TEST FAILED with %0d errors", errors);

@@ -69,6 +69,43 @@ task automatic check_iqc_registers(input string name, input reg_check_t checks_o
         ));
 endtask
 
+// -----------------------------------------------------------------------------
+// TIMED CONTROL WRITES
+// -----------------------------------------------------------------------------
+// Replay cycle on the ADC ports in the setup cycle of the last IQC_CTRL
+// write, all ones when no replayed cycle was there.
+logic [63:0] ctrl_setup_replay = '1;
+int unsigned timed_writes_started = 0;
+int unsigned timed_writes_done = 0;
+string timed_labels[$];
+
+always @(posedge clk) begin
+  if (write_setup(REG_IQC_CTRL)) ctrl_setup_replay <= replay_valid ? replay_cycle : '1;
+end
+
+// An IQC_CTRL write whose setup cycle is the cycle in which replay cycle
+// index is on the ADC ports. The transfer starts at the falling edge after
+// the one that shows the cycle before, so the bus must be free by then.
+task automatic timed_ctrl_write(input longint unsigned index, input logic [31:0] word,
+                                input logic expect_error, input longint unsigned slot);
+  string what;
+  forever begin
+    @(negedge clk);
+    if (replay_valid && replay_cycle + 1 >= index) break;
+  end
+  what = timed_labels[slot];
+  check(replay_cycle + 1 == index && !u_apb.busy, $sformatf(
+        "%s: bus free with replay cycle %0d on the ports, one before the write", what, index - 1));
+  write_iqc_ctrl(word, expect_error, what);
+  check(ctrl_setup_replay == 64'(index), $sformatf(
+        "%s: IQC_CTRL write decided with replay cycle %0d on the ADC ports, the model's %0d",
+        what,
+        ctrl_setup_replay,
+        index
+        ));
+  timed_writes_done++;
+endtask
+
 // Replay NAME_in.txt and compare with NAME_out.txt and NAME_regs.txt. With a
 // dump file the accepted beats are also written there.
 task automatic run_stream(input string name, input int dump_fd, input bit dump_from_marker);
@@ -139,6 +176,28 @@ task automatic run_stream(input string name, input int dump_fd, input bit dump_f
       continue;
     end
 
+    // a timed write does not pause the replay
+    if (text.getc(0) == "A") begin
+      logic [31:0] word;
+      int unsigned error;
+      if ($sscanf(text, "A %h %d", word, error) != 2 || replay_index == 0) begin
+        check(1'b0, $sformatf("%s line %0d: unparsed or first line %s", name, line_number, text));
+        continue;
+      end
+      // The label is taken from a queue once the write is due, because a
+      // forked call showed the label of a later fork in Verilator 5.052.
+      timed_labels.push_back($sformatf("%s line %0d", name, line_number));
+      timed_writes_started++;
+      fork
+        automatic longint unsigned at = replay_index;
+        automatic logic [31:0] at_word = word;
+        automatic logic at_error = error[0];
+        automatic longint unsigned at_slot = longint'(timed_writes_started - 1);
+        timed_ctrl_write(at, at_word, at_error, at_slot);
+      join_none
+      continue;
+    end
+
     // every other line pauses the replay with the pipeline empty
     wait_source_empty();
     pauses++;
@@ -191,6 +250,11 @@ task automatic run_stream(input string name, input int dump_fd, input bit dump_f
         name,
         u_sink.failures - failures_before
         ));
+  if (timed_writes_started != 0) begin
+    check(timed_writes_done == timed_writes_started, $sformatf(
+          "%s: %0d of %0d timed IQC_CTRL writes made", name, timed_writes_done, timed_writes_started
+          ));
+  end
 endtask
 
 // -----------------------------------------------------------------------------

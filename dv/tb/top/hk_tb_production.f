@@ -10,4 +10,6 @@ dv/tb/tb_top_steer_read_reset.sv
 dv/tb/tb_iqc_top.sv
 dv/tb/tb_iqc_top_corners.sv
 dv/tb/tb_iqc_top_w18.sv
+dv/tb/tb_iqc_top_ctrl.sv
+dv/tb/tb_top_sfu_share.sv
 dv/tb/top/hk_tb_production.sv

@@ -13,6 +13,8 @@ module hk_tb_production;
   tb_iqc_top u_iqc_top ();
   tb_iqc_top_corners u_iqc_top_corners ();
   tb_iqc_top_w18 u_iqc_top_w18 ();
+  tb_iqc_top_ctrl u_iqc_top_ctrl ();
+  tb_top_sfu_share u_top_sfu_share ();
 
   // PROGRAM CHOICE
   `include "hk_tb_choice.svh"
@@ -65,5 +67,15 @@ module hk_tb_production;
   initial begin
     if (!chosen("iqc_top_w18")) @(never);
     u_iqc_top_w18.main();
+  end
+
+  initial begin
+    if (!chosen("iqc_top_ctrl")) @(never);
+    u_iqc_top_ctrl.main();
+  end
+
+  initial begin
+    if (!chosen("top_sfu_share")) @(never);
+    u_top_sfu_share.main();
   end
 endmodule

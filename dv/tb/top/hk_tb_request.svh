@@ -2,13 +2,20 @@
 // VECTOR FILES
 // -----------------------------------------------------------------------------
 string vector_dir = "build/vectors/model";
+bit vector_dir_read = 1'b0;  // +vectors taken, later changes of vector_dir kept
 
+// A program may open a file at time zero, before or after this block runs,
+// so whichever comes first takes +vectors.
 initial begin
   string dir;
-  if ($value$plusargs("vectors=%s", dir)) vector_dir = dir;
+  if (!vector_dir_read && $value$plusargs("vectors=%s", dir)) vector_dir = dir;
+  vector_dir_read = 1'b1;
 end
 
 function automatic string vector_path(input string name);
+  string dir;
+  if (!vector_dir_read && $value$plusargs("vectors=%s", dir)) vector_dir = dir;
+  vector_dir_read = 1'b1;
   return {vector_dir, "/", name};
 endfunction
 
