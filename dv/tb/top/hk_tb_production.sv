@@ -14,6 +14,8 @@ module hk_tb_production;
   tb_iqc_top_corners u_iqc_top_corners ();
   tb_iqc_top_w18 u_iqc_top_w18 ();
   tb_top_rule_row_wrap u_top_rule_row_wrap ();
+  tb_iqc_top_ctrl u_iqc_top_ctrl ();
+  tb_top_sfu_share u_top_sfu_share ();
 
   // PROGRAM CHOICE
   `include "hk_tb_choice.svh"
@@ -71,5 +73,15 @@ module hk_tb_production;
   initial begin
     if (!chosen("top_rule_row_wrap")) @(never);
     u_top_rule_row_wrap.main();
+  end
+
+  initial begin
+    if (!chosen("iqc_top_ctrl")) @(never);
+    u_iqc_top_ctrl.main();
+  end
+
+  initial begin
+    if (!chosen("top_sfu_share")) @(never);
+    u_top_sfu_share.main();
   end
 endmodule
