@@ -1640,7 +1640,7 @@ keep binds of their own, with one rule turned off as the table below says.
 So ``make test`` checks each proved property, each strengthening assertion
 except ``FlightCount`` and each neighbour rule on the traffic of the tests, at
 production size and at the proof size, through resets in mid-traffic. The
-top-level tests are the 32 of ``dv/tb/tests.list`` whose names
+top-level tests are the 34 of ``dv/tb/tests.list`` whose names
 begin with ``top`` or ``iqc_top``. A failing property or rule stops the test
 with an assertion error.
 
