@@ -7,108 +7,21 @@ module tb_iqc_top_race;
   localparam int unsigned Samples = 2 * WindowSamples;
   localparam logic [31:0] CtrlWord = 32'h0000_0e03;  // correct, estimate, WLOG 14
 
-  logic            [ 3:0] sample_channel          [Samples];
-  logic            [15:0] sample_i                [Samples];
-  logic            [15:0] sample_q                [Samples];
-  int unsigned            set_reason              [      2] [HK_CHANNELS];
-  logic            [31:0] set_ciq                 [      2] [HK_CHANNELS];
-  logic            [31:0] set_cqq                 [      2] [HK_CHANNELS];
-  logic            [31:0] set_dc                  [      2] [HK_CHANNELS];
-
-  // cycle in which the last window sample is on the ports, and the last
-  // rising edge of irq_o
-  longint unsigned        samples_seen = 0;
-  longint unsigned        last_sample_cycle = 0;
-  longint unsigned        irq_rise_cycle = 0;
-  logic                   irq_seen = 1'b0;
-
-  longint unsigned        windows_setup_cycle = 0;
+  // setup cycle of the last IQC_WINDOWS read
+  longint unsigned windows_setup_cycle = 0;
 
   always @(posedge env.clk) begin
     if (env.psel && !env.penable && !env.pwrite &&
         env.paddr[HK_APB_ADDR_W-1:2] == REG_IQC_WINDOWS[HK_APB_ADDR_W-1:2]) begin
       windows_setup_cycle = env.cycle;
     end
-    if (env.adc_valid && !env.in_reset) begin
-      samples_seen++;
-      if (samples_seen == Samples) last_sample_cycle = env.cycle;
-    end
-    if (env.irq && !irq_seen) irq_rise_cycle = env.cycle;
-    irq_seen = env.irq;
   end
-
-  function automatic bit load_files();
-    int fd;
-    string line;
-    int unsigned count;
-    int unsigned unparsed;
-    bit set_seen[2][HK_CHANNELS];
-    int unsigned sets;
-    fd = env.open_vector("iqc_race_samples.txt");
-    if (fd == 0) return 1'b0;
-    count = 0;
-    unparsed = 0;
-    while ($fgets(
-        line, fd
-    ) != 0) begin
-      int unsigned channel, value_i, value_q;
-      if ($sscanf(line, "%h %h %h", channel, value_i, value_q) != 3) begin
-        unparsed++;
-        env.check(1'b0, $sformatf("iqc_race_samples.txt: unparsed line %s", line));
-      end else if (count < Samples) begin
-        sample_channel[count] = channel[3:0];
-        sample_i[count] = value_i[15:0];
-        sample_q[count] = value_q[15:0];
-        count++;
-      end else begin
-        count++;
-      end
-    end
-    $fclose(fd);
-    fd = env.open_vector("iqc_race_sets.txt");
-    if (fd == 0) return 1'b0;
-    sets = 0;
-    set_seen = '{default: 1'b0};
-    while ($fgets(
-        line, fd
-    ) != 0) begin
-      int unsigned number, channel, reason, ciq, cqq, dc_i, dc_q;
-      if ($sscanf(
-              line, "%d %d %d %h %h %h %h", number, channel, reason, ciq, cqq, dc_i, dc_q
-          ) != 7 || number >= 2 || channel >= HK_CHANNELS || set_seen[number][channel]) begin
-        unparsed++;
-        env.check(1'b0, $sformatf("iqc_race_sets.txt: unparsed or repeated line %s", line));
-      end else begin
-        set_seen[number][channel] = 1'b1;
-        sets++;
-        set_reason[number][channel] = reason;
-        set_ciq[number][channel] = {{14{ciq[17]}}, ciq[17:0]};
-        set_cqq[number][channel] = {{14{cqq[17]}}, cqq[17:0]};
-        set_dc[number][channel] = {dc_q[15:0], dc_i[15:0]};
-      end
-    end
-    $fclose(fd);
-    env.check(count == Samples && sets == 2 * HK_CHANNELS && unparsed == 0, $sformatf(
-              "race vectors: %0d samples of %0d, %0d channel sets of %0d, %0d unparsed lines",
-              count,
-              Samples,
-              sets,
-              2 * HK_CHANNELS,
-              unparsed
-              ));
-    return count == Samples && sets == 2 * HK_CHANNELS && unparsed == 0;
-  endfunction
-
-  task automatic push_sample(input int unsigned k, input logic chirp);
-    env.u_adc.push_replay(1'b1, sample_channel[k], sample_i[k], sample_q[k], chirp, 1'b1, k);
-    while (env.u_adc.pending() >= 64) @(posedge env.clk);
-  endtask
 
   task automatic wait_irq(input longint unsigned after, input string what);
     longint unsigned start;
     start = env.cycle;
-    while (irq_rise_cycle <= after && env.cycle - start < 20_000) @(posedge env.clk);
-    env.check(irq_rise_cycle > after, $sformatf("IQC_SOLVED raised irq_o %s", what));
+    while (env.irq_rise_cycle <= after && env.cycle - start < 20_000) @(posedge env.clk);
+    env.check(env.irq_rise_cycle > after, $sformatf("IQC_SOLVED raised irq_o %s", what));
   endtask
 
   // Reset, the first window solved with its interrupt cleared, and every
@@ -117,14 +30,14 @@ module tb_iqc_top_race;
     longint unsigned start;
     env.reset_block(4);
     start = env.cycle;
-    samples_seen = 0;
+    env.clear_race_marks();
     env.reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_IQC_SOLVED));
     env.reg_write(REG_IQC_CTRL, CtrlWord);
-    for (int unsigned k = 0; k < WindowSamples; k++) push_sample(k, 1'b0);
+    for (int unsigned k = 0; k < WindowSamples; k++) env.replay_race_sample(k, 1'b0);
     wait_irq(start, "for the first window");
     env.reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_IQC_SOLVED));
     env.cycles(4);
-    for (int unsigned k = WindowSamples; k < Samples; k++) push_sample(k, 1'b0);
+    for (int unsigned k = WindowSamples; k < Samples; k++) env.replay_race_sample(k, 1'b0);
   endtask
 
   // Two windows from reset: the first set is pending when the second one is
@@ -137,16 +50,16 @@ module tb_iqc_top_race;
     if (probe) begin
       while (env.u_adc.pending() != 0) @(posedge env.clk);
       env.cycles(2);
-      wait_irq(last_sample_cycle, "for the second window");
+      wait_irq(env.race_window_end[1], "for the second window");
       // the set becomes pending in cycle c, its status bit is set in c+1 and
       // the registered line rises in c+2
-      solve_delta = int'(irq_rise_cycle - 2 - last_sample_cycle);
+      solve_delta = int'(env.irq_rise_cycle - 2 - env.race_window_end[1]);
     end else begin
       // the sample on the ports in cycle t is in the input register in t+1
       for (int k = 0; k < delta + offset - 2; k++) begin
         env.u_adc.push_replay(1'b0, '0, '0, '0, 1'b0, 1'b1, 0);
       end
-      for (int unsigned k = 0; k < HK_CHANNELS; k++) push_sample(k, k == 0);
+      for (int unsigned k = 0; k < HK_CHANNELS; k++) env.replay_race_sample(k, k == 0);
       solve_delta = delta;
     end
     while (env.u_adc.pending() != 0) @(posedge env.clk);
@@ -161,12 +74,12 @@ module tb_iqc_top_race;
     two_windows();
     while (env.u_adc.pending() != 0) @(posedge env.clk);
     env.cycles(2);
-    while (env.cycle + 8 - shift < last_sample_cycle + longint'(delta)) @(posedge env.clk);
+    while (env.cycle + 8 - shift < env.race_window_end[1] + longint'(delta)) @(posedge env.clk);
     first_two = 0;
     for (int k = 0; k < 10; k++) begin
       logic [31:0] windows;
       env.reg_read(REG_IQC_WINDOWS, windows);
-      if (windows == 2 && first_two == 0) first_two = windows_setup_cycle - last_sample_cycle;
+      if (windows == 2 && first_two == 0) first_two = windows_setup_cycle - env.race_window_end[1];
     end
     env.cycles(9000);
   endtask
@@ -178,11 +91,9 @@ module tb_iqc_top_race;
     for (int unsigned channel = 0; channel < HK_CHANNELS; channel++) begin
       logic [31:0] ciq, cqq, dc;
       logic [31:0] want_ciq, want_cqq, want_dc;
-      bit accepted;
-      accepted = set_reason[number][channel] == 0;
-      want_ciq = accepted ? set_ciq[number][channel] : 32'h0;
-      want_cqq = accepted ? set_cqq[number][channel] : IQC_CQQ_RESET;
-      want_dc  = accepted ? set_dc[number][channel] : 32'h0;
+      want_ciq = env.race_set_ciq(number, channel);
+      want_cqq = env.race_set_cqq(number, channel);
+      want_dc  = env.race_set_dc(number, channel);
       env.reg_write(REG_IQC_COEF_SEL, 32'(channel));
       env.reg_read(REG_IQC_CIQ, ciq);
       env.reg_read(REG_IQC_CQQ, cqq);
@@ -199,7 +110,7 @@ module tb_iqc_top_race;
     bit late_seen;
     bit ordered;
     env.replay_ready_select = 1'b0;
-    env.check(load_files(), "race samples and sets loaded");
+    env.check(env.load_race_samples() && env.load_race_sets(), "race samples and sets loaded");
 
     // without a marker the second set replaces the first with an overrun
     run(1'b1, 0, 0, delta);

@@ -26,16 +26,7 @@ module tb_top_arith;
                 ));
     end
 
-    env.u_mem.clear_memory();
-    env.u_mem.set_seed(5);
-    env.u_mem.set_backpressure(40);
-    env.records_matched = 0;
-    env.records_mismatched = 0;
-    env.script_lines = 0;
-    env.reset_block(4);
-    env.request_epoch();
-    env.run_script("host_arith", 1'b1);
-    env.check_ring_wr("end of the run under backpressure");
+    env.rerun_script_with_backpressure("host_arith", 5);
     env.finish();
   endtask
 endmodule

@@ -5,7 +5,6 @@ module tb_top_irq_masks;
   localparam logic [31:0] RowBase = 32'h3000_0000;
   localparam int unsigned Frames = 1 << HK_WLOG_MIN;
   localparam int unsigned WindowSamples = Frames * HK_CHANNELS;
-  localparam int unsigned Samples = 2 * WindowSamples;
   localparam logic [31:0] CtrlWord = 32'h0000_0e03;  // correct, estimate, WLOG 14
   localparam int unsigned SolveWait = 9_000;  // past the solver's 8,192-cycle limit
   localparam logic [IRQ_BITS-1:0] AllBits = '1;
@@ -20,11 +19,6 @@ module tb_top_irq_masks;
 
   int unsigned group[$];
   int flagged_entry;
-
-  logic [3:0] sample_channel[Samples];
-  logic [15:0] sample_i[Samples];
-  logic [15:0] sample_q[Samples];
-  int unsigned set_reason[2][HK_CHANNELS];
 
   // ---------------------------------------------------------------------------
   // EXPECTED STATUS AND LINE, CYCLE BY CYCLE
@@ -232,76 +226,8 @@ module tb_top_irq_masks;
     if ($value$plusargs("iqc_vectors=%s", dir)) iqc_dir = dir;
   end
 
-  function automatic int open_iqc(input string name);
-    int fd;
-    fd = $fopen({iqc_dir, "/", name}, "r");
-    if (fd == 0) env.check(1'b0, $sformatf("cannot open vector file %s/%s", iqc_dir, name));
-    return fd;
-  endfunction
-
-  function automatic bit load_files();
-    int fd;
-    string line;
-    int unsigned count;
-    int unsigned sets;
-    int unsigned unparsed;
-    fd = open_iqc("iqc_race_samples.txt");
-    if (fd == 0) return 1'b0;
-    count = 0;
-    unparsed = 0;
-    while ($fgets(
-        line, fd
-    ) != 0) begin
-      int unsigned channel, value_i, value_q;
-      if ($sscanf(line, "%h %h %h", channel, value_i, value_q) != 3) begin
-        unparsed++;
-      end else if (count < Samples) begin
-        sample_channel[count] = channel[3:0];
-        sample_i[count] = value_i[15:0];
-        sample_q[count] = value_q[15:0];
-        count++;
-      end else begin
-        count++;
-      end
-    end
-    $fclose(fd);
-    fd = open_iqc("iqc_race_sets.txt");
-    if (fd == 0) return 1'b0;
-    sets = 0;
-    while ($fgets(
-        line, fd
-    ) != 0) begin
-      int unsigned number, channel, reason, ciq, cqq, dc_i, dc_q;
-      if ($sscanf(
-              line, "%d %d %d %h %h %h %h", number, channel, reason, ciq, cqq, dc_i, dc_q
-          ) != 7 || number >= 2 || channel >= HK_CHANNELS) begin
-        unparsed++;
-      end else begin
-        set_reason[number][channel] = reason;
-        sets++;
-      end
-    end
-    $fclose(fd);
-    env.check(count == Samples && sets == 2 * HK_CHANNELS && unparsed == 0, $sformatf(
-              "race vectors: %0d samples of %0d, %0d channel sets of %0d, %0d unparsed lines",
-              count,
-              Samples,
-              sets,
-              2 * HK_CHANNELS,
-              unparsed
-              ));
-    return count == Samples && sets == 2 * HK_CHANNELS && unparsed == 0;
-  endfunction
-
-  function automatic logic [31:0] reasons_word(input int number, input int unsigned first);
-    logic [31:0] word;
-    word = '0;
-    for (int unsigned k = 0; k < 8; k++) word[4*k+:4] = 4'(set_reason[number][first+k]);
-    return word;
-  endfunction
-
   function automatic bit set_rejects(input int number);
-    for (int unsigned k = 0; k < HK_CHANNELS; k++) if (set_reason[number][k] != 0) return 1'b1;
+    for (int unsigned k = 0; k < HK_CHANNELS; k++) if (env.race_reason[number][k] != 0) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -311,16 +237,15 @@ module tb_top_irq_masks;
   task automatic window(input int number);
     armed = 1'b0;
     for (int unsigned k = number * WindowSamples; k < (number + 1) * WindowSamples; k++) begin
-      env.u_adc.push_replay(1'b1, sample_channel[k], sample_i[k], sample_q[k], 1'b0, 1'b1, k);
-      while (env.u_adc.pending() >= 64) @(posedge env.clk);
+      env.replay_race_sample(k, 1'b0);
     end
     env.wait_source_empty();
     env.cycles(SolveWait);
     env.reg_expect(REG_IQC_STATUS, 32'h1, 32'h3, $sformatf(
                    "window %0d solved: set pending, solver idle", number));
-    env.reg_expect(REG_IQC_REJECT0, reasons_word(number, 0), 32'hffff_ffff, $sformatf(
+    env.reg_expect(REG_IQC_REJECT0, env.race_reject_word(number, 0), 32'hffff_ffff, $sformatf(
                    "window %0d: reject reasons of channels 0 to 7 as the model's", number));
-    env.reg_expect(REG_IQC_REJECT1, reasons_word(number, 8), 32'hffff_ffff, $sformatf(
+    env.reg_expect(REG_IQC_REJECT1, env.race_reject_word(number, 1), 32'hffff_ffff, $sformatf(
                    "window %0d: reject reasons of channels 8 to 15 as the model's", number));
   endtask
 
@@ -378,7 +303,8 @@ module tb_top_irq_masks;
     write_enable(Swap);
     swap_pending = 1'b1;
     for (int unsigned k = 0; k < HK_CHANNELS; k++) begin
-      env.u_adc.push_replay(1'b1, sample_channel[k], sample_i[k], sample_q[k], k == 0, 1'b1, k);
+      env.u_adc.push_replay(1'b1, env.race_channel[k], env.race_i[k], env.race_q[k], k == 0, 1'b1,
+                            k);
     end
     while (!(env.adc_valid && env.adc_chirp)) @(posedge env.clk);
     marker_cycle = env.cycle;
@@ -405,7 +331,8 @@ module tb_top_irq_masks;
   task automatic main();
     active = 1'b1;
     env.replay_ready_select = 1'b0;
-    env.check(load_files(), "race samples and sets loaded");
+    env.check(env.load_race_samples(iqc_dir) && env.load_race_sets(iqc_dir),
+              "race samples and sets loaded");
     env.start_catalog(16);
     env.shared_cal_group_checked(group, 1);
     flagged_entry = env.read_error_entry();

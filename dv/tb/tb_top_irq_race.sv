@@ -133,18 +133,9 @@ module tb_top_irq_race;
                 enable_setup_cycle + 2
                 ));
     end
-    env.check(outcomes.exists(-1) && outcomes.exists(0) && outcomes.exists(1), $sformatf(
-              "responses one cycle before, in and one cycle after the setup cycle: %0d, %0d, %0d trials",
-              outcomes.exists(
-                  -1
-              ) ? outcomes[-1] : 0,
-              outcomes.exists(
-                  0
-              ) ? outcomes[0] : 0,
-              outcomes.exists(
-                  1
-              ) ? outcomes[1] : 0
-              ));
+    env.check_race_offsets(
+        outcomes,
+        "trials with the response one cycle before, in and one cycle after the setup cycle");
     env.finish();
   endtask
 endmodule

@@ -66,8 +66,11 @@ module tb_top_rule_peak_ties;
       if (record_power(bits, 0) != 32'h3080_0000 || record_flags(bits) != 8'h14) wrong++;
       if (record_exp(bits) != 16'sd0) wrong++;
     end
-    if (k == 6 && (record_power(bits, 0) != PlusInfinity || record_power(bits, 1) != PlusInfinity))
-    begin
+    if (k == 6 && (record_power(
+            bits, 0
+        ) != PlusInfinity || record_power(
+            bits, 1
+        ) != PlusInfinity)) begin
       wrong++;
     end
     env.check(wrong == 0, $sformatf(
@@ -103,21 +106,11 @@ module tb_top_rule_peak_ties;
               ));
     foreach (env.seen_all[n]) if (n < Cases) check_case(n, env.seen_all[n].bits);
 
-    env.u_mem.clear_memory();
-    env.u_mem.set_seed(9);
-    env.u_mem.set_backpressure(40);
-    env.records_matched = 0;
-    env.records_mismatched = 0;
-    env.script_lines = 0;
-    env.reset_block(4);
-    env.request_epoch();
-    env.run_script("host_ties", 1'b1);
-    env.check_ring_wr("end of the run under backpressure");
-    env.check(env.records_matched == Cases, $sformatf(
-              "under backpressure %0d records equal to the model, %0d cases",
-              env.records_matched,
-              Cases
-              ));
+    env.rerun_script_with_backpressure("host_ties", 9);
+    env.check(
+        env.records_matched == Cases, $sformatf(
+        "under backpressure %0d records equal to the model, %0d cases", env.records_matched, Cases
+        ));
     foreach (env.seen[n]) if (n < Cases) check_case(n, env.seen[n].bits);
     env.finish();
   endtask

@@ -11,18 +11,10 @@ module tb_top_rule_reject_pair;
   localparam int unsigned ReadsAfter = 12;  // cycles of reads after the solve
   localparam int unsigned Trials = 4;  // read streams shifted by one cycle each
 
-  logic            [ 3:0] sample_channel   [Windows*WindowSamples];
-  logic            [15:0] sample_i         [Windows*WindowSamples];
-  logic            [15:0] sample_q         [Windows*WindowSamples];
-  logic            [31:0] set_reject       [Windows                ][2];  // model's reasons
+  logic [31:0] set_reject[Windows][2];  // model's reasons
 
-  // cycle of each window's last sample on the ports, setup cycles of the
-  // reject register reads, and the last rising edge of irq_o
-  longint unsigned        samples_seen = 0;
-  longint unsigned        last_sample_cycle[Windows];
-  longint unsigned        read_setups      [            $];
-  longint unsigned        irq_rise_cycle = 0;
-  logic                   irq_seen = 1'b0;
+  // setup cycles of the reject register reads
+  longint unsigned read_setups[$];
 
   always @(posedge env.clk) begin
     if (env.psel && !env.penable && !env.pwrite &&
@@ -30,74 +22,20 @@ module tb_top_rule_reject_pair;
          env.paddr[HK_APB_ADDR_W-1:2] == REG_IQC_REJECT1[HK_APB_ADDR_W-1:2])) begin
       read_setups.push_back(env.cycle);
     end
-    if (env.adc_valid && !env.in_reset) begin
-      samples_seen++;
-      if (samples_seen % WindowSamples == 0 && samples_seen <= Windows * WindowSamples) begin
-        last_sample_cycle[samples_seen/WindowSamples-1] = env.cycle;
-      end
-    end
-    if (env.irq && !irq_seen) irq_rise_cycle = env.cycle;
-    irq_seen = env.irq;
   end
 
   // ---------------------------------------------------------------------------
   // VECTORS
   // ---------------------------------------------------------------------------
-  // Both windows of iqc_race_samples.txt. The model solves the first with
-  // the even channels accepted and the odd ones rejected and the second the
+  // Both race windows and their sets. The model solves the first with the
+  // even channels accepted and the odd ones rejected and the second the
   // other way round, so every reason field of both registers changes from
   // the first set to the second, and the odd fields from reset to the first.
   function automatic bit load_vectors();
-    int fd;
-    string line;
-    int unsigned count;
-    int unsigned unparsed;
-    int unsigned reasons;
-    fd = env.open_vector("iqc_race_samples.txt");
-    if (fd == 0) return 1'b0;
-    count = 0;
-    unparsed = 0;
-    while ($fgets(
-        line, fd
-    ) != 0 && count < Windows * WindowSamples) begin
-      int unsigned channel, value_i, value_q;
-      if ($sscanf(line, "%h %h %h", channel, value_i, value_q) != 3) begin
-        unparsed++;
-      end else begin
-        sample_channel[count] = channel[3:0];
-        sample_i[count] = value_i[15:0];
-        sample_q[count] = value_q[15:0];
-        count++;
-      end
-    end
-    $fclose(fd);
-
-    fd = env.open_vector("iqc_race_sets.txt");
-    if (fd == 0) return 1'b0;
-    reasons = 0;
-    foreach (set_reject[s, r]) set_reject[s][r] = '0;
-    while ($fgets(
-        line, fd
-    ) != 0) begin
-      int unsigned set, channel, reason;
-      if ($sscanf(line, "%d %d %d", set, channel, reason) != 3 || set >= Windows ||
-          channel >= 16 || reason > 15) begin
-        unparsed++;
-      end else begin
-        set_reject[set][channel/8][4*(channel%8)+:4] = reason[3:0];
-        reasons++;
-      end
-    end
-    $fclose(fd);
-    env.check(count == Windows * WindowSamples && reasons == Windows * 16 && unparsed == 0,
-              $sformatf(
-              "race vectors: %0d samples of %0d, %0d reasons of %0d, %0d unparsed lines",
-              count,
-              Windows * WindowSamples,
-              reasons,
-              Windows * 16,
-              unparsed
-              ));
+    bit loaded;
+    loaded = env.load_race_samples();
+    loaded &= env.load_race_sets();
+    foreach (set_reject[s, r]) set_reject[s][r] = env.race_reject_word(s, r);
     env.note($sformatf(
              "model sets: IQC_REJECT0/1 %h %h, then %h %h",
              set_reject[0][0],
@@ -105,7 +43,7 @@ module tb_top_rule_reject_pair;
              set_reject[1][0],
              set_reject[1][1]
              ));
-    return count == Windows * WindowSamples && reasons == Windows * 16 && unparsed == 0;
+    return loaded;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -150,9 +88,10 @@ module tb_top_rule_reject_pair;
     int unsigned wrong;
     int unsigned torn;
 
-    irq_rise_cycle = 0;
+    env.irq_rise_cycle = 0;
     read_setups.delete();
-    while (samples_seen + ReadsBefore < (event_index + 1) * WindowSamples) @(posedge env.clk);
+    while (env.race_samples_seen + ReadsBefore < (event_index + 1) * WindowSamples)
+      @(posedge env.clk);
     env.cycles(trial);
 
     // alternate reads until the set is pending and a few cycles after
@@ -164,26 +103,26 @@ module tb_top_rule_reject_pair;
       value_of.push_back(data);
       setup_of.push_back(read_setups.pop_front());
       register = 1 - register;
-      if (irq_rise_cycle != 0 && env.cycle > irq_rise_cycle + ReadsAfter) break;
-      if (samples_seen >= (event_index + 1) * WindowSamples &&
-          env.cycle - last_sample_cycle[event_index] > SolveLimit + 100) begin
+      if (env.irq_rise_cycle != 0 && env.cycle > env.irq_rise_cycle + ReadsAfter) break;
+      if (env.race_samples_seen >= (event_index + 1) * WindowSamples &&
+          env.cycle - env.race_window_end[event_index] > SolveLimit + 100) begin
         break;
       end
     end
 
-    window_end = last_sample_cycle[event_index];
-    solve_cycle = irq_rise_cycle - 2;
-    env.check(irq_rise_cycle > window_end && solve_cycle - window_end <= SolveLimit, $sformatf(
+    window_end  = env.race_window_end[event_index];
+    solve_cycle = env.irq_rise_cycle - 2;
+    env.check(env.irq_rise_cycle > window_end && solve_cycle - window_end <= SolveLimit, $sformatf(
               "trial %0d set %0d: pending %0d cycles after the window's last sample, at most %0d",
               trial,
               event_index,
-              irq_rise_cycle != 0 ? solve_cycle - window_end : 0,
+              env.irq_rise_cycle != 0 ? solve_cycle - window_end : 0,
               SolveLimit
               ));
     solve_offsets[event_index].push_back(solve_cycle - window_end);
 
     wrong = 0;
-    torn = 0;
+    torn  = 0;
     foreach (value_of[k]) begin
       int offset;
       logic [31:0] wanted;
@@ -201,7 +140,9 @@ module tb_top_rule_reject_pair;
                  trial,
                  event_index,
                  register_of[k],
-                 solve_relative(offset),
+                 solve_relative(
+                     offset
+                 ),
                  value_of[k],
                  wanted,
                  old_value[register_of[k]],
@@ -230,7 +171,9 @@ module tb_top_rule_reject_pair;
               trial,
               event_index,
               value_of.size(),
-              solve_relative(setup_of.size() != 0 ? int'(setup_of[0]) - int'(solve_cycle) : 0),
+              solve_relative(
+                  setup_of.size() != 0 ? int'(setup_of[0]) - int'(solve_cycle) : 0
+              ),
               wrong,
               torn
               ));
@@ -242,15 +185,11 @@ module tb_top_rule_reject_pair;
     logic [31:0] reset_value[2];
     reset_value = '{32'h0, 32'h0};
     env.reset_block(4);
-    samples_seen = 0;
-    foreach (last_sample_cycle[w]) last_sample_cycle[w] = 0;
+    env.clear_race_marks();
     env.reg_write(REG_IRQ_STATUS, 32'h3ff);
     env.reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_IQC_SOLVED));
     env.reg_write(REG_IQC_CTRL, EstimateOnly);
-    for (int unsigned k = 0; k < Windows * WindowSamples; k++) begin
-      env.u_adc.push_sample(sample_channel[k], sample_i[k], sample_q[k], 1'b0, {
-                            sample_q[k], sample_i[k]});
-    end
+    env.push_race_samples(0, Windows * WindowSamples);
 
     read_around(shift, 0, reset_value, set_reject[0]);
     env.reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_IQC_SOLVED));
@@ -260,8 +199,10 @@ module tb_top_rule_reject_pair;
 
     env.wait_source_empty();
     env.reg_expect(REG_IQC_WINDOWS, 32'h2, 32'hffff_ffff, "two sets solved");
-    env.reg_expect(REG_IQC_REJECT0, set_reject[1][0], 32'hffff_ffff, "IQC_REJECT0 of the second set");
-    env.reg_expect(REG_IQC_REJECT1, set_reject[1][1], 32'hffff_ffff, "IQC_REJECT1 of the second set");
+    env.reg_expect(REG_IQC_REJECT0, set_reject[1][0], 32'hffff_ffff,
+                   "IQC_REJECT0 of the second set");
+    env.reg_expect(REG_IQC_REJECT1, set_reject[1][1], 32'hffff_ffff,
+                   "IQC_REJECT1 of the second set");
   endtask
 
   function automatic bit every_field_differs(input logic [31:0] a, input logic [31:0] b);
@@ -302,14 +243,15 @@ module tb_top_rule_reject_pair;
                     "set %0d: IQC_REJECT%0d read with its setup in %s",
                     w,
                     register,
-                    solve_relative(offset)
+                    solve_relative(
+                        offset
+                    )
                     ));
         end
-        env.check(split_pairs.exists(10 * w + register), $sformatf(
-                  "set %0d: a back-to-back pair from IQC_REJECT%0d split across the change",
-                  w,
-                  register
-                  ));
+        env.check(
+            split_pairs.exists(10 * w + register), $sformatf(
+            "set %0d: a back-to-back pair from IQC_REJECT%0d split across the change", w, register
+            ));
       end
     end
     env.check(wrong_reads == 0 && torn_pairs == 0, $sformatf(

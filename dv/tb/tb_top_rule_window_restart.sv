@@ -4,82 +4,13 @@ module tb_top_rule_window_restart;
 
   localparam int unsigned Frames = 1 << HK_WLOG_MIN;
   localparam int unsigned WindowSamples = Frames * HK_CHANNELS;
-  localparam int unsigned Samples = 2 * WindowSamples;
   localparam logic [31:0] CtrlWord = 32'h0000_0e03;  // correct, estimate, WLOG 14
   localparam int unsigned LeadFrames = 40;  // frames of the window that the error discards
   localparam int unsigned SolveWait = 8_192 + 64;  // the model's solver guard and margin
   localparam int unsigned MarkerChannel = 10;  // channel expected when the marked sample comes
   localparam logic [IRQ_BITS-1:0] IqcIrqs = 10'h3f0;
 
-  logic        [ 3:0] sample_channel               [    Samples];
-  logic        [15:0] sample_i                     [    Samples];
-  logic        [15:0] sample_q                     [    Samples];
-  int unsigned        set_reason                   [HK_CHANNELS];
-  logic        [31:0] set_ciq                      [HK_CHANNELS];
-  logic        [31:0] set_cqq                      [HK_CHANNELS];
-  logic        [31:0] set_dc                       [HK_CHANNELS];
-  logic        [31:0] random_state = 32'h2f6b_91d3;
-
-  // ---------------------------------------------------------------------------
-  // MODEL FILES
-  // ---------------------------------------------------------------------------
-  // The two windows of iqc_race_samples.txt and the set that the model's
-  // solver gives for the first of them (set 0 of iqc_race_sets.txt).
-  function automatic bit load_files();
-    int fd;
-    string line;
-    int unsigned count;
-    int unsigned sets;
-    int unsigned unparsed;
-    fd = env.open_vector("iqc_race_samples.txt");
-    if (fd == 0) return 1'b0;
-    count = 0;
-    unparsed = 0;
-    while ($fgets(
-        line, fd
-    ) != 0) begin
-      int unsigned channel, value_i, value_q;
-      if ($sscanf(line, "%h %h %h", channel, value_i, value_q) != 3) begin
-        unparsed++;
-      end else begin
-        if (count < Samples) begin
-          sample_channel[count] = channel[3:0];
-          sample_i[count] = value_i[15:0];
-          sample_q[count] = value_q[15:0];
-        end
-        count++;
-      end
-    end
-    $fclose(fd);
-    fd = env.open_vector("iqc_race_sets.txt");
-    if (fd == 0) return 1'b0;
-    sets = 0;
-    while ($fgets(
-        line, fd
-    ) != 0) begin
-      int unsigned number, channel, reason, ciq, cqq, dc_i, dc_q;
-      if ($sscanf(
-              line, "%d %d %d %h %h %h %h", number, channel, reason, ciq, cqq, dc_i, dc_q
-          ) != 7 || channel >= HK_CHANNELS) begin
-        unparsed++;
-      end else if (number == 0) begin
-        set_reason[channel] = reason;
-        set_ciq[channel] = {{14{ciq[17]}}, ciq[17:0]};
-        set_cqq[channel] = {{14{cqq[17]}}, cqq[17:0]};
-        set_dc[channel] = {dc_q[15:0], dc_i[15:0]};
-        sets++;
-      end
-    end
-    $fclose(fd);
-    env.check(count == Samples && sets == HK_CHANNELS && unparsed == 0, $sformatf(
-              "race vectors: %0d samples of %0d, %0d channels of set 0, %0d unparsed lines",
-              count,
-              Samples,
-              sets,
-              unparsed
-              ));
-    return count == Samples && sets == HK_CHANNELS && unparsed == 0;
-  endfunction
+  logic [31:0] random_state = 32'h2f6b_91d3;
 
   // ---------------------------------------------------------------------------
   // SAMPLES
@@ -87,15 +18,15 @@ module tb_top_rule_window_restart;
   // Coefficients of a channel with set 0 swapped in, the identity where the
   // set rejected it.
   function automatic logic [31:0] active_ciq(input bit swapped, input int unsigned channel);
-    return (swapped && set_reason[channel] == 0) ? set_ciq[channel] : 32'h0;
+    return swapped ? env.race_set_ciq(0, channel) : 32'h0;
   endfunction
 
   function automatic logic [31:0] active_cqq(input bit swapped, input int unsigned channel);
-    return (swapped && set_reason[channel] == 0) ? set_cqq[channel] : IQC_CQQ_RESET;
+    return swapped ? env.race_set_cqq(0, channel) : IQC_CQQ_RESET;
   endfunction
 
   function automatic logic [31:0] active_dc(input bit swapped, input int unsigned channel);
-    return (swapped && set_reason[channel] == 0) ? set_dc[channel] : 32'h0;
+    return swapped ? env.race_set_dc(0, channel) : 32'h0;
   endfunction
 
   // One sample with the beat that the coefficients before or after the
@@ -118,7 +49,7 @@ module tb_top_rule_window_restart;
   endtask
 
   task automatic send_race(input int unsigned k, input logic chirp, input bit swapped);
-    send(sample_channel[k], sample_i[k], sample_q[k], chirp, swapped);
+    send(env.race_channel[k], env.race_i[k], env.race_q[k], chirp, swapped);
     while (env.u_adc.pending() >= 64) @(posedge env.clk);
   endtask
 
@@ -132,12 +63,8 @@ module tb_top_rule_window_restart;
     int unsigned wrong;
     string set_name;
     set_name = swapped ? "set 0 where it accepted the channel" : "the reset values";
-    reject0  = '0;
-    reject1  = '0;
-    for (int unsigned channel = 0; channel < 8; channel++) begin
-      reject0[4*channel+:4] = 4'(set_reason[channel]);
-      reject1[4*channel+:4] = 4'(set_reason[channel+8]);
-    end
+    reject0 = env.race_reject_word(0, 0);
+    reject1 = env.race_reject_word(0, 1);
     irqs = 10'((1 << IRQ_IQC_SEQ) | (1 << IRQ_IQC_SOLVED));
     if ((reject0 | reject1) != 0) irqs |= 10'(1 << IRQ_IQC_REJECT);
     if (swapped) irqs |= 10'(1 << IRQ_IQC_SWAP);
@@ -152,17 +79,15 @@ module tb_top_rule_window_restart;
     wrong = 0;
     for (int unsigned channel = 0; channel < HK_CHANNELS; channel++) begin
       logic [31:0] ciq, cqq, dc;
+      logic [31:0] want_ciq, want_cqq, want_dc;
+      want_ciq = active_ciq(swapped, channel);
+      want_cqq = active_cqq(swapped, channel);
+      want_dc  = active_dc(swapped, channel);
       env.reg_write(REG_IQC_COEF_SEL, 32'(channel));
       env.reg_read(REG_IQC_CIQ, ciq);
       env.reg_read(REG_IQC_CQQ, cqq);
       env.reg_read(REG_IQC_DC, dc);
-      if (ciq != active_ciq(
-              swapped, channel
-          ) || cqq != active_cqq(
-              swapped, channel
-          ) || dc != active_dc(
-              swapped, channel
-          )) begin
+      if (ciq != want_ciq || cqq != want_cqq || dc != want_dc) begin
         wrong++;
         env.note($sformatf(
                  "channel %0d active %h %h %h, expected %h %h %h",
@@ -170,15 +95,9 @@ module tb_top_rule_window_restart;
                  ciq,
                  cqq,
                  dc,
-                 active_ciq(
-                     swapped, channel
-                 ),
-                 active_cqq(
-                     swapped, channel
-                 ),
-                 active_dc(
-                     swapped, channel
-                 )
+                 want_ciq,
+                 want_cqq,
+                 want_dc
                  ));
       end
     end
@@ -201,7 +120,7 @@ module tb_top_rule_window_restart;
   // sample and every later one must use it (Coefficient swap).
   task automatic main();
     env.reset_block(4);
-    if (!load_files()) env.finish();
+    if (!env.load_race_samples() || !env.load_race_sets()) env.finish();
     env.reg_write(REG_IRQ_STATUS, 32'h3ff);
     env.reg_write(REG_IQC_CTRL, CtrlWord);
 

@@ -391,6 +391,24 @@ module hk_tb_env;
     $display("NOTE cycle %0d: %s", cycle, what);
   endfunction
 
+  // Trials counted by the offset of an event from the cycle it races with.
+  // Offsets -1, 0 and +1 must each have been reached.
+  function automatic void check_race_offsets(input int unsigned outcomes[int], input string what);
+    check(outcomes.exists(-1) && outcomes.exists(0) && outcomes.exists(1), $sformatf(
+          "%s: %0d, %0d, %0d",
+          what,
+          outcomes.exists(
+              -1
+          ) ? outcomes[-1] : 0,
+          outcomes.exists(
+              0
+          ) ? outcomes[0] : 0,
+          outcomes.exists(
+              1
+          ) ? outcomes[1] : 0
+          ));
+  endfunction
+
   // Count the port models' own failures and close the test.
   task automatic finish();
     check_records_closed();
@@ -543,5 +561,6 @@ module hk_tb_env;
   // ---------------------------------------------------------------------------
   `include "hk_tb_request.svh"
   `include "hk_tb_iqc.svh"
+  `include "hk_tb_race.svh"
 
 endmodule

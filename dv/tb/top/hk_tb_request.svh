@@ -684,35 +684,39 @@ endtask
 // -----------------------------------------------------------------------------
 // The package's targets and sizes against the bench's own figures
 initial begin
-  check(HK_LATENCY_TARGET == LATENCY_TARGET && HK_PERIOD_TARGET == PERIOD_TARGET &&
+  check(
+      HK_LATENCY_TARGET == LATENCY_TARGET && HK_PERIOD_TARGET == PERIOD_TARGET &&
             HK_MAX_READS == MAX_READS && HK_QUEUE_DEPTH == QUEUE_DEPTH &&
-            HK_RESULT_SLOTS == RESULT_CREDITS, $sformatf(
-        "package targets: latency %0d, period %0d, reads %0d, queue %0d, credits %0d; required %0d, %0d, %0d, %0d, %0d",
-        HK_LATENCY_TARGET,
-        HK_PERIOD_TARGET,
-        HK_MAX_READS,
-        HK_QUEUE_DEPTH,
-        HK_RESULT_SLOTS,
-        LATENCY_TARGET,
-        PERIOD_TARGET,
-        MAX_READS,
-        QUEUE_DEPTH,
-        RESULT_CREDITS
-        ));
-  check(HK_FETCH_LEAD == FETCH_LEAD && HK_LANE_STAGES == LANE_STAGES &&
+            HK_RESULT_SLOTS == RESULT_CREDITS,
+      $sformatf(
+      "package targets: latency %0d, period %0d, reads %0d, queue %0d, credits %0d; required %0d, %0d, %0d, %0d, %0d",
+      HK_LATENCY_TARGET,
+      HK_PERIOD_TARGET,
+      HK_MAX_READS,
+      HK_QUEUE_DEPTH,
+      HK_RESULT_SLOTS,
+      LATENCY_TARGET,
+      PERIOD_TARGET,
+      MAX_READS,
+      QUEUE_DEPTH,
+      RESULT_CREDITS
+      ));
+  check(
+      HK_FETCH_LEAD == FETCH_LEAD && HK_LANE_STAGES == LANE_STAGES &&
             HK_COV_ISSUE == cov_issue_cycles() && HK_SUB_ISSUE == sub_issue_cycles() &&
             HK_CHOL_CYCLES == chol_cycles() && HK_COV_CYCLES >= HK_COV_ISSUE + LANE_STAGES &&
-            HK_SUB_CYCLES >= HK_SUB_ISSUE + LANE_STAGES, $sformatf(
-        "package phases: fetch lead %0d, covariance issue %0d, substitution issue %0d, Cholesky %0d; specification %0d, %0d, %0d, %0d",
-        HK_FETCH_LEAD,
-        HK_COV_ISSUE,
-        HK_SUB_ISSUE,
-        HK_CHOL_CYCLES,
-        FETCH_LEAD,
-        cov_issue_cycles(),
-        sub_issue_cycles(),
-        chol_cycles()
-        ));
+            HK_SUB_CYCLES >= HK_SUB_ISSUE + LANE_STAGES,
+      $sformatf(
+      "package phases: fetch lead %0d, covariance issue %0d, substitution issue %0d, Cholesky %0d; specification %0d, %0d, %0d, %0d",
+      HK_FETCH_LEAD,
+      HK_COV_ISSUE,
+      HK_SUB_ISSUE,
+      HK_CHOL_CYCLES,
+      FETCH_LEAD,
+      cov_issue_cycles(),
+      sub_issue_cycles(),
+      chol_cycles()
+      ));
   check(HK_LATENCY_BOUND == latency_bound() && latency_bound() <= LATENCY_TARGET, $sformatf(
         "HK_LATENCY_BOUND %0d, the specification's formula gives %0d, target %0d",
         HK_LATENCY_BOUND,
@@ -721,8 +725,8 @@ initial begin
         ));
 `ifdef HK_PROOF_SIZE
   // verification document, Latency bound
-  check(latency_bound() == 582, $sformatf("latency bound %0d at proof size, documented 582",
-                                          latency_bound()));
+  check(latency_bound() == 582, $sformatf(
+        "latency bound %0d at proof size, documented 582", latency_bound()));
 `endif
 end
 
@@ -827,10 +831,7 @@ function automatic void report_period(input string label, input int unsigned fir
         PERIOD_TARGET
         ));
   check(worst <= PERIOD_TARGET, $sformatf(
-        "period %s: largest WLAST spacing %0d within the target of %0d",
-        label,
-        worst,
-        PERIOD_TARGET
+        "period %s: largest WLAST spacing %0d within the target of %0d", label, worst, PERIOD_TARGET
         ));
 endfunction
 
@@ -840,6 +841,21 @@ task automatic check_ring_wr(input string what);
   reg_read(REG_RING_WR, value);
   check(value[15:0] == 16'(seen.size()), $sformatf(
         "%s: RING_WR %0d, write responses since reset %0d", what, value[15:0], seen.size()));
+endtask
+
+// The host script again from a reset, with the memory cleared and 40% backpressure
+// from the given seed, and RING_WR checked at its end.
+task automatic rerun_script_with_backpressure(input string name, input int unsigned seed);
+  u_mem.clear_memory();
+  u_mem.set_seed(seed);
+  u_mem.set_backpressure(40);
+  records_matched = 0;
+  records_mismatched = 0;
+  script_lines = 0;
+  reset_block(4);
+  request_epoch();
+  run_script(name, 1'b1);
+  check_ring_wr("end of the run under backpressure");
 endtask
 
 // -----------------------------------------------------------------------------
@@ -896,9 +912,7 @@ endfunction
 task automatic shared_cal_group_checked(output int unsigned group[$], input int unsigned least);
   shared_cal_group(group);
   require_entry(group.size() >= least, $sformatf(
-                "%0d unflagged requests that share one calibration, %0d needed",
-                group.size(),
-                least
+                "%0d unflagged requests that share one calibration, %0d needed", group.size(), least
                 ));
 endtask
 
