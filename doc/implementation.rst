@@ -205,32 +205,53 @@ asynchronously reset flop of the unit. These checks form the flow's
 ``asynchronous`` path group. The corner report stops when a check finds no
 path, so a unit layout in which the reset reaches no flop fails.
 
+Placement density
+~~~~~~~~~~~~~~~~~
+
+Every unit is placed at a density of 0.55 except ``hk_snap``, which is
+placed at 0.45 with one site of padding on each side of a cell in detailed
+placement (``PLACE_DENSITY`` and ``CELL_PAD_IN_SITES_DETAIL_PLACEMENT``).
+It is the largest of the layout designs, and at 0.55 detailed routing
+still held 3,685 violations after three iterations, most of them M2
+end-of-line spacing. At 0.45 with the padding
+it routes to none.
+
 Hold repair and clock tree
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Hold is repaired on estimated parasitics before routing, with the margin of
-``HOLD_SLACK_MARGIN``. The SDC's 50 ps clock uncertainty applies to hold as
-well as to setup, so a path from a flop straight into a flop needs about
-50 ps of delay beyond the cell's hold time, and an input port with its 20 ps
-minimum delay needs a little more.
+Hold is repaired twice. The first repair works on placement parasitics
+before routing, with the margin of ``HOLD_SLACK_MARGIN``, and the second on
+global-route parasitics, with a margin of 20 ps for every design
+(``syn/pnr_grt_hold.tcl``, the flow's ``PRE_GLOBAL_ROUTE_TCL``). The SDC's
+50 ps clock uncertainty applies to hold as well as to setup, so a path from a
+flop straight into a flop needs about 50 ps of delay beyond the cell's hold
+time, and an input port with its 20 ps minimum delay needs a little more.
 
 .. list-table::
    :header-rows: 1
 
-   * - Design
+   * - Repair
+     - Design
      - Margin
      - Reason
-   * - every unit but ``hk_spec``
+   * - before routing
+     - every unit but ``hk_spec``
      - 10 ps
-     - Routing takes a few picoseconds from paths repaired to zero slack, and
-       10 ps kept the routed units at zero or more hold slack at BC, except
-       one macro pin of ``hk_chol_subst`` at -0.1 ps. A margin of 20 ps takes
-       ``hk_ctl`` past the repair's limit of buffers.
-   * - ``hk_spec``
+     - A margin of 20 ps at this step takes ``hk_ctl`` past the repair's
+       limit of buffers.
+   * - before routing
+     - ``hk_spec``
      - 3 ps
      - The 4,096 flops of the denominator register files sit 0 to 5 ps above
        hold after the clock tree, so a 10 ps margin gives each a buffer and
        reaches the buffer limit.
+   * - after global routing
+     - every unit
+     - 20 ps
+     - Detailed routing takes up to 17 ps of hold from an endpoint repaired
+       to 10 ps on global-route parasitics. With 10 ps here, the address and
+       write data pins of the ``hk_spec`` steering macros and registers and
+       Z file pins of ``hk_chol_subst`` ended 7 to 9 ps short of hold at BC.
 
 The repair stops at a limit of buffers of about a fifth of the design's
 cells. The accumulator ring of each chain slice of ``hk_chol`` is therefore
@@ -285,10 +306,12 @@ slacks, routed nets, DRC count, wall time and the commit that
 changes in ``rtl/`` or in the configuration, SDC, corner script or port
 clock script is printed as not finished and fails the check. ``make pnr`` ends with ``LAYOUT MET for every design`` or ``LAYOUT FAILED``.
 
-A unit layout that finished took 44 to 150 minutes and 7 to 12 GB of memory
-on 3 or 4 cores (``NUM_CORES``, 4 by default) of our 8-core, 23 GB build
-machine. ``hk_snap`` peaked at 16.8 GB in detailed routing, whose iterations
-took about 21 minutes each, and no run of it has finished.
+At 9881f2b the layouts that finished took 46 to 74 minutes of wall time, two to four at
+a time with simulations alongside, on 2 to 6 cores each (``NUM_CORES``, 4
+by default) of our 8-core, 23 GB build machine. Detailed routing sets the
+peak memory, 6.7 GB for ``hk_iqc``, 8.5 GB for ``hk_ctl``, 12.4 GB for
+``hk_chol_subst``, 12.9 GB for ``hk_spec`` and 18.0 GB for ``hk_snap``, so ``hk_snap`` must run alone and
+two of the larger units together can exceed the machine's memory.
 
 Gate-level simulation
 ---------------------

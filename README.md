@@ -119,8 +119,8 @@ targets.
 | setup slack at 2,500 ps, slow corner, full design at production size | 0 ps or more | 363.5 ps after pre-placement buffering, 588.7 ps before it, 0 of 74,303 endpoints failing, 648,157 cells | a1c3c85 | `make synth` |
 | netlists in Icarus from unknown state, records, stream beats and registers against the model | all | `two_stream`, `proof_requests`, `ctl_unit`, `production`, `spec_macros` and `regfile_macros` pass with no error (two-channel corrector stream through its first swap and 64 frames, 41,123 checks; `production` on the `make synth` netlist, a reset and a register read, 4 checks). `rtl_stream`, the 16-channel stream on the RTL in Verilator from five initial states, passes at d4eb729. `proof_stream` (16 channels) not run to the end (see Known issues) | a1c3c85, `ctl_unit` e1db7b6, `rtl_stream` d4eb729 | `make gates` |
 | control outputs known from the first clock edge in reset, at gate level | known | known on every edge of the six runs above | a1c3c85, `ctl_unit` e1db7b6 | `make gates` |
-| layouts routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | every design | not met, see Layout per unit | per design | `make pnr` |
-| time of `make lint elab test`, clean clone, 8 cores | 10 minutes | `make test` with the vectors 12.9 minutes (776 s) for the 42 tests of the list at 36e7d7c, with one unit layout on 3 of the cores alongside, lint and elaboration not timed alone. The list holds 50 tests, and `make test` alone has not been timed on them | 36e7d7c | `make test` |
+| layouts routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | every design | not met: 5 of 10 designs laid out at the present flow configuration, all five met (`hk_spec` BC hold 8.8 ps, `hk_chol_subst` 4.5 ps, `hk_snap` routed with 0 violations); the other five not yet laid out at it, see Layout per unit | 9881f2b | `make pnr` |
+| time of `make lint elab test`, clean clone, 8 cores | 10 minutes | `make test` with the vectors 12.9 minutes (776 s) for the 42 tests of the list at 36e7d7c, with one unit layout on 3 of the cores alongside, lint and elaboration not timed alone. The list holds 62 tests, and `make test` alone has not been timed on them | 36e7d7c | `make test` |
 | time of the whole CI command, clean clone, 8 cores | 30 minutes | 22.9 minutes (1,373 s) with `CORES=8`, alone | a1c3c85 | `.ci/run` (`make lint elab test coverage formal mutants`) |
 
 ## Layout per unit
@@ -133,31 +133,31 @@ none and stays at production size, and `hk_chol` is laid out as its factor
 part, its substitution part and the whole unit at the proof size. Each row
 is read by `syn/pnr_check.py` from one complete run of `make pnr
 PNR_DESIGNS=<design>` at the commit given, and "present" says whether the
-design's files are unchanged since then. The implementation document, under
+design's files are unchanged since then. A row that is not present is of the
+flow configuration before 9881f2b, which repaired hold only before routing
+and placed `hk_snap` at the density of the other units, and stays as the
+last complete layout of that design. The implementation document, under
 Layout, gives the flow and the reason for each size.
 
 | Design | Layout size | Cells | WC setup | WC hold | BC setup | BC hold | Recovery, removal (worst corner) | Router DRC | Commit | Present |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `hk_ctl` | production | 23,893 | 275.6 ps | 58.4 ps | 370.8 ps | 7.5 ps | 994.1 ps, 16.9 ps | 0 | e1db7b6 | yes |
-| `hk_sfu` | production | 40,477 | 637.5 ps | 55.6 ps | 1,087.6 ps | 1.1 ps | 829.8 ps, 15.7 ps | 0 | 7bf41c1 | yes |
-| `hk_spec` | production | 30,091 | 371.6 ps | 35.9 ps | 880.3 ps | -8.8 ps, 19 endpoints | 1,149.9 ps, 13.0 ps | 0 | 732dfdb | yes |
-| `hk_snap` | production | 51,121 | no complete run: 3,685 router violations after three iterations of detailed routing | | | | | | 3570796 | yes |
-| `hk_iqc` | 2 of 16 channels | 21,097 | 23.9 ps | 50.7 ps | 220.0 ps | 6.5 ps | 1,068.1 ps, 15.6 ps | 0 | 2a6e968 | yes |
-| `hk_cfma` | 1 of 8 lanes | 30,065 | 284.9 ps | 64.6 ps | 919.7 ps | 7.3 ps | 1,297.9 ps, 14.5 ps | 0 | 37f5cb9 | yes |
-| `hk_cov` | 8-element subarray | 36,135 | 38.4 ps | 38.8 ps | 217.8 ps | 4.4 ps | 793.9 ps, 15.1 ps | 0 | 1b2eb51 | yes |
-| `hk_chol_factor` | 8-element subarray | 34,378 | 85.7 ps | 59.4 ps | 810.0 ps | 7.2 ps | 850.4 ps, 17.7 ps | 0 | b1a9a5b | yes |
-| `hk_chol_subst` | 4 of 8 chain slices, 64 angles | 33,224 | 751.8 ps | 44.9 ps | 1,122.2 ps | -6.9 ps, 20 endpoints | 938.1 ps, 7.5 ps | 0 | a1c3c85 | yes |
-| `hk_chol` | proof size | 26,431 | 291.0 ps | 53.8 ps | 918.0 ps | 5.3 ps | 872.1 ps, 28.1 ps | 0 | 732dfdb | yes |
+| `hk_ctl` | production | 23,893 | 224.0 ps | 63.9 ps | 348.0 ps | 13.8 ps | 980.9 ps, 29.0 ps | 0 | 9881f2b | yes |
+| `hk_sfu` | production | 40,477 | 637.5 ps | 55.6 ps | 1,087.6 ps | 1.1 ps | 829.8 ps, 15.7 ps | 0 | 7bf41c1 | no, configuration changed at 9881f2b |
+| `hk_spec` | production | 30,091 | 359.1 ps | 51.4 ps | 884.8 ps | 8.8 ps | 1,149.8 ps, 13.0 ps | 0 | 9881f2b | yes |
+| `hk_snap` | production | 51,121 | 22.2 ps | 69.4 ps | 240.4 ps | 8.1 ps | 866.0 ps, 21.4 ps | 0 | 9881f2b | yes |
+| `hk_iqc` | 2 of 16 channels | 21,097 | 19.4 ps | 70.2 ps | 215.0 ps | 12.5 ps | 1,075.4 ps, 14.3 ps | 0 | 9881f2b | yes |
+| `hk_cfma` | 1 of 8 lanes | 30,065 | 284.9 ps | 64.6 ps | 919.7 ps | 7.3 ps | 1,297.9 ps, 14.5 ps | 0 | 37f5cb9 | no, configuration changed at 9881f2b |
+| `hk_cov` | 8-element subarray | 36,135 | 38.4 ps | 38.8 ps | 217.8 ps | 4.4 ps | 793.9 ps, 15.1 ps | 0 | 1b2eb51 | no, configuration changed at 9881f2b |
+| `hk_chol_factor` | 8-element subarray | 34,378 | 85.7 ps | 59.4 ps | 810.0 ps | 7.2 ps | 850.4 ps, 17.7 ps | 0 | b1a9a5b | no, configuration changed at 9881f2b |
+| `hk_chol_subst` | 4 of 8 chain slices, 64 angles | 33,224 | 723.5 ps | 57.8 ps | 1,114.3 ps | 4.5 ps | 915.5 ps, 15.2 ps | 0 | 9881f2b | yes |
+| `hk_chol` | proof size | 26,431 | 291.0 ps | 53.8 ps | 918.0 ps | 5.3 ps | 872.1 ps, 28.1 ps | 0 | 732dfdb | no, configuration changed at 9881f2b |
 
 ## Known issues
 
 Each line is a check that is not met or not built, with its reason. Times
 and memory are of our 8-core, 23 GB build machine.
 
-- `make pnr` is not met, because `hk_spec` and `hk_chol_subst` miss hold at BC and `hk_snap` has no complete layout (the next three lines). Trials of a change of the flow configuration (a hold repair to 20 ps after global routing, and a lower placement density with cell padding for `hk_snap`) met every check on all three, and the change is to enter the configuration together with a new layout of every unit.
-- `hk_spec` misses hold at BC by 8.8 ps on 19 endpoints after seven layouts (-1.8 ps at 69b2105, before the present RTL). Twelve of them are address and write data pins of the steering RAM macros, most of bank 5, whose ports feed all eight macros and are timed from the clock of one of them (bank 3 for the worst path, whose macro sees its clock 11.6 ps before that of bank 5), and seven are registers (two bits of the control step counter, three of the peak search and two of the denominator register files). Hold was repaired to 3 ps before routing on every one of them, and detailed routing took up to 12 ps from that margin, which stays at 3 ps for this unit because a larger one takes the repair past its buffer limit on the denominator register files (implementation document, Hold repair and clock tree). A trial that repeats the hold repair after global routing with a margin of 20 ps routed `hk_spec` at 9632e6f with 8.8 ps of hold at BC, no failing endpoint and no router violation (`syn/run_pnr.sh`, the layout step of `make pnr`, with that change of the flow configuration, 31 minutes, 6,299 more hold buffers). The change is not in the tree, because it changes the configuration of every unit and so needs every unit laid out again.
-- `hk_chol_subst` misses hold at BC by 6.9 ps on 20 endpoints at a1c3c85 after five layouts (-0.1 ps on one Z file mask pin at 2a6e968, before the present RTL). The worst is a register fed straight from another in the first chain slice (`row_q[0]` into `build_mask_low_q`, whose clock comes 19 ps later), and the others are nine denominator registers and one more build register of that slice at -1.2 to -3.9 ps, eight mask pins of the Z file macro of the third slice and the write enable of that of the first at -1.0 to -2.5 ps. All had been repaired to 10 ps of hold after global routing, so detailed routing took up to 17 ps from that margin (implementation document, Hold repair and clock tree). The trial of the line above, a hold repair to 20 ps after global routing, routed `hk_chol_subst` at 9632e6f with 4.5 ps of hold at BC, no failing endpoint and no router violation (23 minutes, 4,693 more hold buffers).
-- `hk_snap` has no complete layout in the tree's configuration after two runs. The second, at 3570796 (the present RTL), left detailed routing with 3,685 violations after three iterations of about 21 minutes each (2,310 of them M2 end-of-line keep-out, then 490 M2 end-of-line and 379 metal spacing), at a peak of 16.8 GB, and was stopped; the first was still routing with 4,515 violations. A trial at 9632e6f with a placement density of 0.45 and one site of padding on each side of a cell in detailed placement for this unit, together with the hold repair after global routing of the lines above, routed it in five iterations to no violation and met timing at both corners (WC setup 22.2 ps, BC hold 8.1 ps, 45 minutes, 17.7 GB at peak in detailed routing, `syn/run_pnr.sh` with that change of the flow configuration). That change is not in the tree for the reason given above.
+- `make pnr` is not met, because `hk_sfu`, `hk_cfma`, `hk_cov`, `hk_chol_factor` and `hk_chol` have no layout at the present flow configuration (9881f2b). That configuration repeats the hold repair after global routing at 20 ps for every unit and places `hk_snap` at a density of 0.45 with cell padding (implementation document, Placement density and Hold repair and clock tree), so every row before it is no longer present. The layouts at 9881f2b took longer than planned with several running at once, the run of `hk_chol` was ended by the out-of-memory handler in detailed routing beside three other layouts, those of `hk_sfu`, `hk_cfma` and `hk_cov` were stopped before they finished and `hk_chol_factor` was not started, so these designs are still to be laid out at 9881f2b. Their rows above are of the earlier configuration, in which each met every check.
 - Three rows of the mutant table (9, 11, 14) change a line whose text stands more than once in its file, so an edit above the line moves the fault to another place unless the row's line number is followed, because the table keeps only the line number and the text of each row.
 - Mutant row 8 is caught by the assertion `SteerReadIsStep` and not by a change of the outputs of `hk_chol_subst`, because the step decode that it changes (`first`) is read by that assertion alone, while the steering read enable is a flop loaded from the decode of the next step (`first_d`).
 - Corrected output after a coefficient swap is shown at gate level on two channels (`two_stream`) and not on 16, because the 16-channel stream `proof_stream` needs about 12 hours in Icarus beside two layouts (`make gates`, 27 minutes for its first 10,000 of 275,133 cycles), an estimated 8 to 9 hours alone, and no run has finished.
@@ -173,7 +173,10 @@ and memory are of our 8-core, 23 GB build machine.
 - That a lane result depends only on its own operation is shown by simulation and not proved, because a bounded comparison of two lanes did not finish in ten minutes.
 - Below a diagonal loading of about 0.0005 the request of a single noiseless tone overflows the clamped binary16 factor and returns NaN denominators and no peaks, and in the two-target trials at a loading of 0.0001 the hit rate falls to 490 of 500, because the factor of a nearly singular covariance leaves the binary16 range (verification document, Precision study, the trials from `dv/model/precision.py --lam`, not from a make target).
 - Six terms of the Latency bound (calibration, forward-backward, column, special-function, spectrum and write cycles) and the lane drains after the last covariance and substitution issue are read from the design's package by the benches, because the specification names those terms without a figure (the benches check only that each drain is at least the six lane stages), and the unit benches `tb_ctl` and `tb_snap` take the queue depth and the reads outstanding from the package, because only the top-level benches hold the required figures.
-- The interrupt race tests take the cycle of the event from `irq_o` (`top_registers`, `iqc_top_race`) and `top_queue_race` checks push acceptance against STATUS only, because those tests do not hold a cycle-exact expectation of their own.
+- The interrupt and corrector race tests take the cycle of the event from `irq_o` (`top_registers`, `iqc_top_race`, `top_rule_solver_busy`, `top_rule_solved_clear`, `top_rule_reject_pair`) and `top_queue_race` checks push acceptance against STATUS only, because the specification bounds the solve to 8,192 cycles without giving its cycle, so those tests do not hold a cycle-exact expectation of their own. A design in which `irq_o` and the register it reports were late by the same cycle would pass them.
+- Some top-level checks are thinner than their rule: `top_sfu_share` has only 3 and 4 cycles of Cholesky or spectrum issues inside its two solves; `top_ring_counters` takes only a 2^15-record ring across the 2^16 record count; `top_ring_rd_race` holds a record for 2,000 cycles, not without end; `top_irq_masks` checks `irq_o` after the 8,192-cycle solve bound and not in every cycle of a solve; the cut of equal denominators at the fourth peak is not checked at the top level, because the proof-size top has 8 angles and no production-size program makes that case; and the counters of the corrector are not taken past 2^32 in any test.
+- The peak rule of the specification (Spectrum and peaks) also makes the first angle of a plateau on a falling slope a peak, while its summary sentence names flat minima only. The model and the design follow the rule, and `top_rule_peak_ties` checks it.
+- The directed tie cases of `top_rule_peak_ties` are written in `dv/tb/gen_top_vectors.py` (`TIE_CASES`) and not in `dv/tests/cases/`.
 - A write response later than 64 cycles after WLAST breaks the specification's Latency bound, because the result writer has one record in flight.
 - `make lint elab test` takes longer than its ten-minute aim, because `iqc_top_w18` alone runs for about ten minutes and its 2^18-frame window cannot be split, and `top_ring_counters` runs for about nine minutes, since no register presets the record count and all 65,552 requests of its 2^16 crossing run at the proof size.
 - Fewer comments of `rtl/` than the three quarters that the house style asks for are bare labels, because the rest explain hazards, schedules and timing choices.
