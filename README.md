@@ -121,7 +121,7 @@ targets.
 | control outputs known from the first clock edge in reset, at gate level | known | known on every edge of the six runs above | a1c3c85, `ctl_unit` e1db7b6 | `make gates` |
 | layouts routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | every design | not met: 5 of 10 designs laid out at the present flow configuration, all five met (`hk_spec` BC hold 8.8 ps, `hk_chol_subst` 4.5 ps, `hk_snap` routed with 0 violations); the other five not yet laid out at it, see Layout per unit | 9881f2b | `make pnr` |
 | time of `make lint elab test`, clean clone, 8 cores | 10 minutes | `make test` with the vectors 12.9 minutes (776 s) for the 42 tests of the list at 36e7d7c, with one unit layout on 3 of the cores alongside, lint and elaboration not timed alone. The list holds 62 tests, and `make test` alone has not been timed on them | 36e7d7c | `make test` |
-| time of the whole CI command, clean clone, 8 cores | 30 minutes | 22.9 minutes (1,373 s) with `CORES=8`, alone | a1c3c85 | `.ci/run` (`make lint elab test coverage formal mutants`) |
+| time of the whole CI command, clean clone, 8 cores | 30 minutes | 22.9 minutes (1,373 s) with `CORES=8`, alone, at a1c3c85 (50 tests); about 53 minutes with `CORES=3` beside three and four unit layouts at 2c62a59 (62 tests), not timed alone since | a1c3c85, 2c62a59 | `.ci/run` (`make lint elab test coverage formal mutants`) |
 
 ## Layout per unit
 
