@@ -46,6 +46,10 @@ a bit-exact result.
      - imbalanced multi-tone signals and the image-rejection measurement
    * - ``hakea/gen_request.py``, ``hakea/gen_iqc.py``
      - stimulus and expected results for the vector files
+   * - ``hakea/params.py``
+     - the production and proof sizes, as in the design's package
+   * - ``hakea/operands.py``
+     - random binary16 and binary32 operands drawn by class
 
 The scripts beside the package are run from the repository root:
 
@@ -183,13 +187,15 @@ below.
 Tests
 -----
 
-``make test`` runs the programs of ``dv/tb/tests.list``. Each is
+``make test`` runs the programs of ``dv/tb/tests.list``. Each testbench is
 self-checking, starts from random initial state with assertions on, has a
 cycle watchdog and ends with ``TEST PASSED`` only when every check passed.
 ``scripts/run_test.sh`` passes a test only on that last line with a zero
 exit and no failure line anywhere in its log (``TEST FAILED``, ``ERROR``,
 a Verilator error or a failed assertion), and stops a run still going after
-``TEST_TIMEOUT`` seconds (an hour by default) as failed. A test marked
+``TEST_TIMEOUT`` seconds (an hour by default) as failed. The ``model`` test
+is a Python command instead, which must end on ``N passed, 0 failed`` with
+no ``FAIL`` line. A test marked
 ``known`` in the list counts as known only when its log shows a failing
 check, a failed assertion or the watchdog, as a killed mutant does, and a
 build error, a crash or a time-out fails it. A known test that passes fails
@@ -570,8 +576,8 @@ vectors come from the same generators at that size, and the generators of
 The top-level programs of one size are built once. ``hk_tb_production``
 and ``hk_tb_proof_size`` in ``dv/tb/top/`` each hold the testbench
 environment and every program of their size, and ``+test=NAME`` picks the
-program that runs. Each test has its own log, result and coverage file in
-``build/tb_NAME``. ``top_proof`` also binds the whole-top properties, so it
+program that runs. Each test has its own log and coverage file in
+``build/tb_NAME`` and its exit status in ``build/results``. ``top_proof`` also binds the whole-top properties, so it
 keeps a build of its own.
 
 The synthesized netlists are tested in Icarus from unknown state, as the
@@ -747,9 +753,11 @@ when the exclusions take every counter of a file.
 
 The ``default`` of a next-state case in combinational logic counts as hit,
 because the state register holds a random value before the first reset. The
-nonfinite-D guard of the corrector solver is not excluded. A nonfinite D
-cannot arise from 16-bit samples, but the ``sfu`` unit test forces the
-solver's D and root registers to reach both reject arms.
+corrector solver's guard on D is not excluded, because a D that is zero or
+negative reaches it. Its guard on a nonfinite ``rsqrt(D)`` is the one
+``forced`` exclusion, because a D that passed the first guard always has a
+finite positive root. The ``sfu`` unit test forces the solver's D and root
+registers to reach both reject arms.
 
 Cover points
 ~~~~~~~~~~~~
@@ -946,6 +954,11 @@ draws only add rows. A surviving row is either proved equivalent
 with eqy (``equivalent.tsv``) or waived with its reason (``waivers.tsv``, at
 most two).
 
+The table holds 30 rows, 15 of them in control logic, on all eight units.
+``removed.tsv`` holds three rows of earlier draws, two that do not build and
+one whose line is gone. Row 22 is listed as equivalent, and rows 1 and 10 are
+waived.
+
 Design review fixes
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1004,7 +1017,9 @@ of ``dv/tests/cases/top_arith.txt`` one at a time, each with its own
 calibration and steering tables. ``host_directed.txt`` covers reset values,
 unmapped and read-only accesses, table index checks, refused pushes, table and ring
 accesses while busy, the corner rows, a full ring, a write error, a full
-queue and a push that straddles a reset. A script starts right after reset
+queue and a push that straddles a reset. ``host_ties.txt`` (proof size
+only) pushes the tie cases of ``top_rule_peak_ties`` one at a time, each with
+its own steering table. A script starts right after reset
 with an empty memory and an undefined steering table. Each script ``NAME``
 comes with ``NAME_rows.hex``, ``NAME_cal.hex`` and ``NAME_steer.hex`` (the
 tables it loads, ``HK_ROW_LEN`` words per row or calibration table and
@@ -1176,9 +1191,11 @@ which is an assumption in the proof and an assertion in simulation, and the
 table below says which proof covers that rule. Every property is written in
 the one-expression form of ``HK_PROVE``, which both tools check. The proofs
 by k-induction carry strengthening assertions that tie the ghost state to the
-unit's own registers. They are proved like the others and run in simulation
-too, where the property module reads those registers through its ports. They
-must follow when the registers are renamed.
+unit's own registers. They are proved like the others and must follow when
+the registers are renamed. Those of the property modules run in simulation
+too, where the module reads the registers through its ports. ``FlightCount``
+of the ``cov_order`` harness and the 44 of the whole-top harness run in the
+proofs only.
 
 .. list-table::
    :header-rows: 1
@@ -1312,7 +1329,8 @@ Cover tasks
 An assumption that is too tight would let a proof pass on no behaviour at
 all. Each harness therefore carries covers in a ``COVERS`` section, run by a
 task ``NAME_cover.sby`` in ``mode cover`` that reads the same sources as its
-proof. ``scripts/run_formal.sh`` passes a cover task only when sby reaches
+proof, less the RAM port-rule modules, which add assertions only.
+``scripts/run_formal.sh`` passes a cover task only when sby reaches
 every cover within the task's depth, and fails a cover task without a depth
 or one that reached no cover. Tasks whose covers lie hundreds of cycles deep
 unroll the first steps without checking them (sby's ``skip``), so they show
@@ -1638,7 +1656,7 @@ file per unit (``dv/formal/fv_cov_bind.sv`` for ``hk_cov``), which the unit
 testbenches and the top level share. The ``snap`` and ``spec`` testbenches
 keep binds of their own, with one rule turned off as the table below says.
 So ``make test`` checks each proved property, each strengthening assertion
-except ``FlightCount`` and each neighbour rule on the traffic of the tests, at
+of the property modules and each neighbour rule on the traffic of the tests, at
 production size and at the proof size, through resets in mid-traffic. The
 top-level tests are the 34 of ``dv/tb/tests.list`` whose names
 begin with ``top`` or ``iqc_top``. A failing property or rule stops the test
