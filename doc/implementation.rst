@@ -295,16 +295,18 @@ any of these:
 * a layout made with other defines than the Makefile's, with local changes,
   or at a commit since which a file of the design has changed (its modules
   in ``rtl/``, followed from the design down, the package, the assertion
-  macros, the configuration, the SDC, the corner script or the port clock
-  script).
+  macros, the configuration, the SDC, the corner script, the port clock
+  script or the hold script).
 
 ``make pnr`` also fails when the flow stops for a design.
 
-It prints one row per design with its defines, cells, core area, the eight
+The check prints one row per design with its defines, cells, core area, the eight
 slacks, routed nets, DRC count, wall time and the commit that
 ``syn/run_pnr.sh`` writes beside the reports. A layout made with local
-changes in ``rtl/`` or in the configuration, SDC, corner script or port
-clock script is printed as not finished and fails the check. ``make pnr`` ends with ``LAYOUT MET for every design`` or ``LAYOUT FAILED``.
+changes in ``rtl/`` or in the configuration, SDC, corner script, port
+clock script or hold script is printed as not finished and fails the check.
+The check ends with ``LAYOUT MET for every design`` or ``LAYOUT FAILED``,
+and ``make pnr`` then runs ``make gates``.
 
 At 9881f2b the layouts that finished took 46 to 74 minutes of wall time, two to four at
 a time with simulations alongside, on 2 to 6 cores each (``NUM_CORES``, 4

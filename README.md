@@ -90,7 +90,7 @@ vector generators run at once. The model's generator and those of `sfu` and
 - `make test` writes the vector files from the model and the unit references, and runs every test of `dv/tb/tests.list` from random initial state with assertions on, ending with `N passed, N failed`.
 - `make coverage` merges the coverage of the passing tests and fails below 90 % of lines or branches, or on a cover point without hits that no known issue below names (exclusions in `dv/coverage/exclusions.tsv`).
 - `make formal` runs the SymbiYosys proofs and cover tasks of `dv/formal/` at the proof size, except `chol_production`, which proves the Z file port rules of `hk_chol` at production size.
-- `make mutants` runs the mutant table of `dv/mutants/` against its tests, and the equivalence proof of its survivor.
+- `make mutants` runs the mutant table of `dv/mutants/` against its tests, and the equivalence proof of the row listed as equivalent.
 - `make model` runs the 500-trial precision study of the bit-exact model.
 - `make synth` synthesizes the production-size design with the OpenROAD flow and times it at the slow corner.
 - `make gates` synthesizes the proof-size top at 16 and at two corrector channels and three units, runs each netlist in Icarus from unknown state against the model, takes the `make synth` netlist through reset and one register read, and runs the corrector stream on the RTL in Verilator as a reference.
