@@ -342,7 +342,12 @@ it is the number of records whose push found fewer than three free places.
        push, during the row reads, during the lane work, with a record held
        by WREADY, between WLAST and the write response), an APB write and an
        ADC sample in the first cycle out of reset, then a request from the
-       address written there, bit for bit
+       address written there, bit for bit. Last, an ``IQC_CTRL`` write that
+       turns estimation on has its setup phase in the first cycle out of
+       reset, together with the first sample of ``iqc_race_samples.txt`` on
+       channel 0. That window must give the model's set 0, its reject
+       reasons while pending and its coefficients once a chirp marker swaps
+       it in
    * - ``top_irq_race``
      - at proof size, a write of one to ``DONE`` and ``WRITE_ERR`` timed so
        that a record's write response falls before, in and after its setup
@@ -426,7 +431,14 @@ it is the number of records whose push found fewer than three free places.
        falling in the access phase of a ``REQ_ADDR``, ``TAB_DATA`` and
        ``REQ_PUSH`` write, decided again after the reset: the first two
        complete without PSLVERR and take effect, the push is refused, and
-       each effect must agree with its response
+       each effect must agree with its response. Reads are decided again
+       too, so ``IQC_CTRL`` and ``RING_BASE`` read across a reset must
+       return their reset values, and a ``TAB_DATA`` read with ``TAB_ADDR``
+       at a steering word must return calibration word 0 as 1 + 0i and
+       leave the index at 1. A ``TAB_DATA`` read that is the first transfer
+       after a reset must return 1 + 0i as well, with three wait states when
+       its setup phase fell in reset and two when it came in the first cycle
+       out of reset
    * - ``top_ring_counters``
      - at proof size, 65,552 requests from one reset, so that the record
        count and the tags pass 2^16. A ring of 2^15 records with

@@ -143,6 +143,144 @@ module tb_top_reset;
   endtask
 
   // ---------------------------------------------------------------------------
+  // A WINDOW FROM THE FIRST CYCLE OUT OF RESET
+  // ---------------------------------------------------------------------------
+  // An IQC_CTRL write applies from the sample on the ADC ports in its setup
+  // cycle (interface, Registers), and the first window after reset starts
+  // at a channel 0 sample (specification, Moment windows). The write that
+  // turns estimation on has its setup phase in the first cycle out of
+  // reset, and the first sample of iqc_race_samples.txt, on channel 0, is
+  // on the ports in that cycle. The window must give the model's set 0,
+  // which then swaps in at a chirp marker. Correction is on with the reset
+  // coefficients during the window, so every beat carries its sample.
+  localparam logic [31:0] CtrlWord = 32'h0000_0e03;  // correct, estimate, WLOG 14
+  localparam int unsigned SolveWait = 8_192 + 64;  // the model's solver guard and margin
+
+  string iqc_dir = "build/vectors/model";
+
+  initial begin
+    string dir;
+    if ($value$plusargs("iqc_vectors=%s", dir)) iqc_dir = dir;
+  end
+
+  task automatic window_after_reset();
+    logic error;
+    int unsigned waits;
+    bit write_in_first_cycle;
+    bit sample_in_first_cycle;
+    int unsigned wrong;
+    env.check(env.load_race_samples(iqc_dir) && env.load_race_sets(iqc_dir),
+              "race samples and sets loaded");
+    env.check(env.race_channel[0] == 0, "the first race window starts on channel 0");
+    env.wait_source_empty();
+    env.reset_assert();
+    env.cycles(3);
+    fork
+      begin
+        @(negedge env.clk);
+        env.rst_n = 1'b1;
+      end
+      begin
+        repeat (2) @(posedge env.clk);
+        env.u_apb.write(REG_IQC_CTRL, CtrlWord, error, waits);
+      end
+      begin
+        // the source takes the first sample at E2 and holds it until E3
+        @(posedge env.clk);
+        @(negedge env.clk);
+        env.push_race_samples(0, env.RaceWindowSamples);
+      end
+      begin
+        // edge E3 samples the ports of the first cycle out of reset
+        repeat (3) @(posedge env.clk);
+        write_in_first_cycle = env.write_setup(REG_IQC_CTRL) && !env.in_reset;
+        sample_in_first_cycle = env.adc_valid && env.adc_channel == 0 &&
+            env.adc_i == env.race_i[0] && env.adc_q == env.race_q[0];
+      end
+    join
+    env.drop_expected();
+    env.request_epoch();
+    env.check(!error && waits == 0, $sformatf(
+              "IQC_CTRL write in the first cycle out of reset: PSLVERR %0d with %0d wait states",
+              error,
+              waits
+              ));
+    env.check(write_in_first_cycle && sample_in_first_cycle, $sformatf(
+              "IQC_CTRL setup phase %0d and channel 0 sample %0d in the first cycle out of reset",
+              write_in_first_cycle,
+              sample_in_first_cycle
+              ));
+
+    env.wait_source_empty();
+    env.cycles(SolveWait);
+    env.reg_expect(REG_IQC_CTRL, CtrlWord, 32'hffff_ffff, "IQC_CTRL as written after reset");
+    env.reg_expect(REG_IQC_SEQ_ERRORS, 32'h0, 32'hffff_ffff,
+                   "window from reset: no sequence error");
+    env.reg_expect(REG_IQC_WINDOWS, 32'h1, 32'hffff_ffff, "window from reset: one set solved");
+    env.reg_expect(REG_IQC_STATUS, 32'h1, 32'h0000_0003,
+                   "window from reset: set pending, solver idle");
+    env.reg_expect(REG_IQC_REJECT0, env.race_reject_word(0, 0), 32'hffff_ffff,
+                   "window from reset: IQC_REJECT0 of the model's set 0");
+    env.reg_expect(REG_IQC_REJECT1, env.race_reject_word(0, 1), 32'hffff_ffff,
+                   "window from reset: IQC_REJECT1 of the model's set 0");
+
+    // a chirp-marked frame swaps the set in, and its own samples use it
+    for (int unsigned k = 0; k < HK_CHANNELS; k++) begin
+      logic [ 3:0] channel;
+      logic [31:0] beat;
+      channel = env.race_channel[k];
+      beat = env.corrected_beat(
+          env.race_set_ciq(
+              0, channel
+          ),
+          env.race_set_cqq(
+              0, channel
+          ),
+          env.race_set_dc(
+              0, channel
+          ),
+          env.race_i[k],
+          env.race_q[k]
+      );
+      env.u_adc.push_sample(channel, env.race_i[k], env.race_q[k], k == 0, beat);
+    end
+    env.wait_source_empty();
+    env.cycles(10);
+    env.reg_expect(REG_IQC_SWAPS, 32'h1, 32'hffff_ffff, "window from reset: one swap");
+    env.reg_expect(REG_IQC_STATUS, 32'h0, 32'h0000_0001, "window from reset: nothing pending");
+    wrong = 0;
+    for (int unsigned channel = 0; channel < HK_CHANNELS; channel++) begin
+      logic [31:0] ciq, cqq, dc;
+      logic [31:0] want_ciq, want_cqq, want_dc;
+      want_ciq = env.race_set_ciq(0, channel);
+      want_cqq = env.race_set_cqq(0, channel);
+      want_dc  = env.race_set_dc(0, channel);
+      env.reg_write(REG_IQC_COEF_SEL, 32'(channel));
+      env.reg_read(REG_IQC_CIQ, ciq);
+      env.reg_read(REG_IQC_CQQ, cqq);
+      env.reg_read(REG_IQC_DC, dc);
+      if (ciq != want_ciq || cqq != want_cqq || dc != want_dc) begin
+        wrong++;
+        env.note($sformatf(
+                 "channel %0d: IQC_CIQ %h IQC_CQQ %h IQC_DC %h, set 0 gives %h %h %h",
+                 channel,
+                 ciq,
+                 cqq,
+                 dc,
+                 want_ciq,
+                 want_cqq,
+                 want_dc
+                 ));
+      end
+    end
+    env.check(wrong == 0, $sformatf(
+              "window from reset: active coefficients of set 0 on %0d of %0d channels",
+              HK_CHANNELS - wrong,
+              HK_CHANNELS
+              ));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
   task automatic main();
@@ -159,6 +297,7 @@ module tb_top_reset;
               env.records_matched - matched_before,
               2 * Points
               ));
+    window_after_reset();
     env.finish();
   endtask
 endmodule

@@ -379,8 +379,15 @@ module tb_top_ring_limits;
   // below also require the effect to agree with the response.
   task automatic reset_in_access(input logic [11:0] addr, input logic [31:0] data,
                                  output logic error, output int unsigned waits);
+    logic [31:0] unused_rdata;
+    reset_in_transfer(1'b1, addr, data, unused_rdata, error, waits);
+  endtask
+
+  task automatic reset_in_transfer(input logic write, input logic [11:0] addr,
+                                   input logic [31:0] data, output logic [31:0] rdata,
+                                   output logic error, output int unsigned waits);
     fork
-      env.u_apb.write(addr, data, error, waits);
+      env.u_apb.transfer(write, addr, data, write ? 4'hf : 4'h0, rdata, error, waits);
       begin
         wait (env.psel && env.penable);
         #(env.HalfPeriod / 2);
@@ -394,8 +401,10 @@ module tb_top_ring_limits;
     env.drop_expected();
     env.request_epoch();
     env.note($sformatf(
-             "write of %h to %03h across a reset: PSLVERR %0d after %0d wait states",
-             data,
+             "%s %03h across a reset: PSLVERR %0d after %0d wait states",
+             write ? $sformatf(
+                 "write of %h to", data
+             ) : "read of",
              addr,
              error,
              waits
@@ -452,6 +461,121 @@ module tb_top_ring_limits;
   endtask
 
   // ---------------------------------------------------------------------------
+  // READS ACROSS A RESET
+  // ---------------------------------------------------------------------------
+  // A read is decided again in the first cycle after a reset that falls in
+  // its access phase, against the reset registers (interface, Registers). So
+  // it returns the reset value of its register, and a TAB_DATA read returns
+  // calibration word 0, which the reset TAB_ADDR selects and the reset sets
+  // to 1 + 0i, and advances the index to 1. Before each reset the register
+  // holds another value and TAB_ADDR selects a steering word that the bench
+  // wrote, so a read that kept its first decision, or returned zero, differs.
+  localparam logic [31:0] CalIdentity = 32'h0000_3c00;  // 1 + 0i
+  localparam logic [31:0] IqcCtrlWritten = 32'h0000_1203;  // correct, estimate, WLOG 18
+  localparam logic [31:0] SteerWord = 32'h5a5a_1234;
+  localparam logic [31:0] SteerIndex = 32'h0001_0005;  // steering word 5
+
+  task automatic steering_word_and_cal_zero();
+    env.reg_write(REG_TAB_ADDR, SteerIndex);
+    env.reg_write(REG_TAB_DATA, SteerWord);
+    env.reg_write(REG_TAB_ADDR, 32'h0);
+    env.reg_write(REG_TAB_DATA, 32'h1111_2222);
+    env.reg_write(REG_TAB_ADDR, SteerIndex);
+  endtask
+
+  task automatic tables_after_reset(input string what);
+    env.reg_expect(REG_TAB_ADDR, 32'h1, 32'hffff_ffff, {what, ": TAB_ADDR advanced once from 0"});
+    env.reg_write(REG_TAB_ADDR, SteerIndex);
+    env.reg_expect(REG_TAB_DATA, SteerWord, 32'hffff_ffff, {
+                   what, ": steering word 5 kept through the reset"});
+  endtask
+
+  // The first transfer after a reset, a read started after edge E<start>,
+  // where rst_n rises between E0 and E1 and the block leaves reset at E2.
+  // With start 1 its setup phase falls in reset and its access phase is
+  // decided in its first cycle with one wait state, three for TAB_DATA
+  // (interface, Registers). With start 2 its setup phase is the first cycle
+  // after reset and it has the usual wait states.
+  task automatic read_after_reset(input int unsigned start, input logic [11:0] addr,
+                                  output logic [31:0] rdata, output logic error,
+                                  output int unsigned waits);
+    env.reset_assert();
+    env.cycles(3);
+    fork
+      begin
+        @(negedge env.clk);
+        env.rst_n = 1'b1;
+      end
+      begin
+        repeat (start) @(posedge env.clk);
+        env.u_apb.read(addr, rdata, error, waits);
+      end
+    join
+    env.drop_expected();
+    env.request_epoch();
+  endtask
+
+  task automatic reads_across_reset();
+    logic [31:0] rdata;
+    logic error;
+    int unsigned waits;
+    int unsigned expected_waits;
+
+    // IQC_CTRL, whose reset value is neither zero nor the value written,
+    // and RING_BASE, which reset clears
+    env.fresh_block(9);
+    env.reg_write(REG_IQC_CTRL, IqcCtrlWritten);
+    env.reg_expect(REG_IQC_CTRL, IqcCtrlWritten, 32'hffff_ffff,
+                   "IQC_CTRL written before the reset");
+    reset_in_transfer(1'b0, REG_IQC_CTRL, 32'h0, rdata, error, waits);
+    env.check(!error && rdata == IQC_CTRL_RESET, $sformatf(
+              "IQC_CTRL read across a reset: %h PSLVERR %0d, expected %h without PSLVERR",
+              rdata,
+              error,
+              IQC_CTRL_RESET
+              ));
+    env.fresh_block(9);
+    env.reg_write(REG_RING_BASE, RingBase);
+    env.reg_expect(REG_RING_BASE, RingBase, 32'hffff_ffff, "RING_BASE written before the reset");
+    reset_in_transfer(1'b0, REG_RING_BASE, 32'h0, rdata, error, waits);
+    env.check(
+        !error && rdata == 32'h0, $sformatf(
+        "RING_BASE read across a reset: %h PSLVERR %0d, expected 0 without PSLVERR", rdata, error));
+
+    // TAB_DATA with TAB_ADDR at a steering word
+    env.fresh_block(9);
+    steering_word_and_cal_zero();
+    reset_in_transfer(1'b0, REG_TAB_DATA, 32'h0, rdata, error, waits);
+    env.check(!error && rdata == CalIdentity, $sformatf(
+              "TAB_DATA read across a reset: %h PSLVERR %0d, expected calibration word 0 %h",
+              rdata,
+              error,
+              CalIdentity
+              ));
+    tables_after_reset("TAB_DATA read across a reset");
+
+    // TAB_DATA as the first transfer after a reset
+    for (int unsigned start = 1; start <= 2; start++) begin
+      string what;
+      what = $sformatf("TAB_DATA read started after edge E%0d", start);
+      env.fresh_block(9);
+      steering_word_and_cal_zero();
+      read_after_reset(start, REG_TAB_DATA, rdata, error, waits);
+      expected_waits = (start == 1) ? 3 : 2;
+      env.check(!error && rdata == CalIdentity && waits == expected_waits, $sformatf(
+                "%s: %h PSLVERR %0d with %0d wait states, expected %h with %0d",
+                what,
+                rdata,
+                error,
+                waits,
+                CalIdentity,
+                expected_waits
+                ));
+      tables_after_reset(what);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
   task automatic main();
@@ -466,6 +590,7 @@ module tb_top_ring_limits;
     exokay_responses();
     short_reset();
     resets_in_access();
+    reads_across_reset();
     env.finish();
   endtask
 endmodule
