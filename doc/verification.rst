@@ -954,9 +954,10 @@ Mutants
 ``scripts/mutants.py`` across the units, half in control logic, each with its
 old text, new text and the test that must catch it. The lines were drawn by a
 fixed-seed shuffle of the candidate lines, and each fault is picked from a
-fixed list of operators. ``make mutants`` first runs each test of the table
-on an unmodified copy, and stops when one fails. It then applies every row
-to a copy and runs its test. A row counts as killed only when its test
+fixed list of operators. ``make mutants`` runs each test of the table on an
+unmodified copy, and applies every row to a copy and runs its test once
+that test has passed unmodified. A test that fails unmodified fails the run,
+and its rows are not run. A row counts as killed only when its test
 built, ran and logged a failing check, a failed assertion or the bench's
 cycle watchdog. A build error, a wall-clock time-out or a failure without
 such a line is reported as not killed and fails the run. ``make mutants``
@@ -1187,8 +1188,8 @@ properties in simulation below). Yosys reads the sources with
 ``chol_production``, so the units' one-expression
 ``HK_PROVE`` lines are proved together with the property modules, while
 ``HK_ASSERT`` stays with simulation. ``make formal`` runs ``scripts/run_formal.sh``, which starts as many
-proofs at once as there are cores (``FORMAL_JOBS``, work folders in the build folder), prints one line
-per proof with its engine and bound and ends with ``N passed, N failed, N
+proofs at once as there are cores (``FORMAL_JOBS``, work folders in the build folder), deepest
+first, prints one line per proof with its engine and bound and ends with ``N passed, N failed, N
 known``. A
 proof that ends undecided or with an error is counted as failed. A bounded
 proof (``mode bmc``) must state the depth it needs in a line ``# required

@@ -182,23 +182,30 @@ def run(work, jobs, vectors, every, ids):
 
     # Each test must pass on the unmodified tree before its mutants count.
     # A mutant's run may take ten times as long as the test's, or ten minutes.
+    # The mutants are queued behind every unmodified run, and each waits for
+    # the run of its own test only, so a waiting mutant never holds back a
+    # run that it needs.
     tests = sorted({row["test"] for row in selected})
-    limits, broken = {}, []
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        verdicts = pool.map(lambda test: unmodified(test, work, vectors), tests)
-        for test, (verdict, seconds) in zip(tests, verdicts):
-            print(f"UNMODIFIED {test:<6} {verdict} ({seconds} s, log {work}/unmodified_{test}/run.log)",
-                  flush=True)
-            limits[test] = max(600, 10 * seconds)
-            if verdict != "passed":
-                broken.append(test)
-    if broken:
-        print(f"mutants: {' '.join(broken)} do not pass on the unmodified tree, no mutant run")
-        return 1
-
     bad = 0
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        outcomes = pool.map(lambda row: run_one(row, work, vectors, limits[row["test"]]), selected)
+        checks = {test: pool.submit(unmodified, test, work, vectors) for test in tests}
+
+        def after_check(row):
+            verdict, seconds = checks[row["test"]].result()
+            if verdict != "passed":
+                return "not run, its test fails unmodified"
+            return run_one(row, work, vectors, max(600, 10 * seconds))
+
+        outcomes = pool.map(after_check, selected)
+        broken = []
+        for test in tests:
+            verdict, seconds = checks[test].result()
+            print(f"UNMODIFIED {test:<6} {verdict} ({seconds} s, log {work}/unmodified_{test}/run.log)",
+                  flush=True)
+            if verdict != "passed":
+                broken.append(test)
+        if broken:
+            print(f"mutants: {' '.join(broken)} do not pass on the unmodified tree, their mutants are not run")
         for row, outcome in zip(selected, outcomes):
             note = ""
             if outcome == "survived" and row["id"] in waived:
@@ -207,7 +214,7 @@ def run(work, jobs, vectors, every, ids):
                 note = " (listed as equivalent, proved by the prove step)"
             elif outcome != "killed":
                 bad += 1
-                note = f" (log {work / ('m' + row['id'])}/run.log)"
+                note = "" if row["test"] in broken else f" (log {work / ('m' + row['id'])}/run.log)"
             print(f"MUTANT {row['id']:>3} {row['test']:<6} {row['file']}:{row['line']} {outcome}{note}",
                   flush=True)
     print(f"mutants: {len(selected)} run of {len(table)} rows, {bad} not killed and not waived")

@@ -7,7 +7,11 @@ mkdir -p "$build"
 export build limit="${FORMAL_TIMEOUT:-900}"
 proofs=$(basename -s .sby dv/formal/*.sby)
 
-printf '%s\n' $proofs | xargs -P "${FORMAL_JOBS:-8}" -I{} \
+# The deepest tasks start first, because they run longest, and
+# top_order_deep_cover runs to the time limit.
+for name in $proofs; do
+  echo "$(awk '$1 == "depth" {print $2}' "dv/formal/$name.sby") $name"
+done | sort -k1,1nr | awk '{print $NF}' | xargs -P "${FORMAL_JOBS:-8}" -I{} \
   sh -c 'rm -rf "$build/$1" "$build/$1.rc"; timeout "$limit" sby "dv/formal/$1.sby" -d "$build/$1" >"$build/$1.log" 2>&1
     echo $? >"$build/$1.rc"' _ {}
 
