@@ -155,12 +155,19 @@ A transfer is decided in its setup cycle. A read returns the registers as
 they were in that cycle, the push rules and table refusals see the state of
 that cycle, and a write takes effect in the next cycle, the first cycle of
 the access phase. An event in cycle E shows in reads whose setup cycle is
-E+1 or later. The rules below that speak of one cycle mean these cycles. An
-access phase whose setup phase fell in reset is decided in its first cycle
-and takes one wait state (three for ``TAB_DATA``). So is a transfer whose
-access phase runs through a reset: it is decided again in the first cycle
-after reset, against the reset state of the registers. Bits outside a
-register's fields read as zero and ignore writes.
+E+1 or later. The rules below that speak of one cycle mean these cycles.
+Bits outside a register's fields read as zero and ignore writes.
+
+A transfer whose setup cycle falls in reset, or whose access phase runs
+through a reset, is decided in the first cycle after reset, against the
+reset state of the registers. PREADY is low in that cycle and rises in the
+next one, or three cycles later for ``TAB_DATA``. So after the reset the
+transfer takes one wait state (three for ``TAB_DATA``), and these add to
+the access cycles before the end of reset, in every one of which PREADY is
+low. For example, an ``ID`` read whose setup cycle is the last cycle of
+reset has one wait state, and one whose setup cycle is a cycle earlier has
+two. A transfer whose setup cycle is the first cycle after reset is an
+ordinary one.
 
 .. list-table::
    :header-rows: 1
@@ -369,6 +376,24 @@ status bits under their enables, registered.
      - ``IQC_DISCARD``
      - a stream sample is discarded
 
+The corrector events of a sample are timed from the cycle t in which it is
+on the ADC ports. A swap (``IQC_SWAP``, ``IQC_SWAPS``) is an event in cycle
+t+1, in which the chirp-marked channel 0 sample is in the input register
+(specification, Coefficient swap). What the swap changes in the active
+coefficients and in ``IQC_STATUS`` bit 0 shows, like the event, in reads
+from cycle t+2. A sequence error (``IQC_SEQ``, ``IQC_SEQ_ERRORS``) is an
+event in cycle t+2, so a chirp-marked channel 0 sample that arrives out of
+order while a set is pending raises its swap one cycle before its sequence
+error. A discard (``IQC_DISCARD``, ``IQC_DISCARDS``) is an event in cycle
+t+4, in which the sample would have been offered. It happens when the beat
+offered in cycle t+3 is not accepted in that cycle.
+
+The solved, reject and overrun events of a set (``IQC_SOLVED`` and
+``IQC_WINDOWS``, ``IQC_REJECT``, ``IQC_OVERRUN``) are in the cycle in which
+it becomes pending. That is the last cycle whose reads show ``IQC_STATUS``
+bit 1 set. A read whose setup cycle is the next one shows bit 1 clear, bit 0
+set and the new reject reasons.
+
 Requests
 --------
 
@@ -390,12 +415,14 @@ Results
 Each request writes one 32-byte record into the ring at
 ``RING_BASE + 32 * (n mod 2^RING_LOG)``, where ``n`` counts the records
 issued since reset. Records leave in tag order. The writer waits while
-``n - RING_RD`` (modulo 2^16) is ``2^RING_LOG`` or more, so a ``RING_RD``
-written ahead of ``n`` holds the writer until the host writes it back to
-``n`` or below. The writer offers the address and the data of a record
-together, so the data can complete before the address. ``RING_WR``
-advances when a record's write response arrives, whatever the response. A
-response other than OKAY sets ``WRITE_ERR``.
+``n - RING_RD`` (modulo 2^16) is ``2^RING_LOG`` or more, so it goes on only
+while ``RING_RD`` is from ``n - 2^RING_LOG + 1`` to ``n``, modulo 2^16. A
+``RING_RD`` written ahead of ``n`` by 1 to ``2^16 - 2^RING_LOG`` holds the
+writer. One written further ahead lets it go on, because the difference
+then counts fewer than ``2^RING_LOG`` records unread. The writer offers the
+address and the data of a record together, so the data can complete before
+the address. ``RING_WR`` advances when a record's write response arrives,
+whatever the response. A response other than OKAY sets ``WRITE_ERR``.
 
 .. list-table:: Record layout
    :header-rows: 1

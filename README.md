@@ -173,7 +173,7 @@ and memory are of our 8-core, 23 GB build machine.
 - That a lane result depends only on its own operation is shown by simulation and not proved, because a bounded comparison of two lanes did not finish in ten minutes.
 - Below a diagonal loading of about 0.0005 the request of a single noiseless tone overflows the clamped binary16 factor and returns NaN denominators and no peaks, and in the two-target trials at a loading of 0.0001 the hit rate falls to 490 of 500, because the factor of a nearly singular covariance leaves the binary16 range (verification document, Precision study, the trials from `dv/model/precision.py --lam`, not from a make target).
 - Six terms of the Latency bound (calibration, forward-backward, column, special-function, spectrum and write cycles) and the lane drains after the last covariance and substitution issue are read from the design's package by the benches, because the specification names those terms without a figure (the benches check only that each drain is at least the six lane stages), and the unit benches `tb_ctl` and `tb_snap` take the queue depth and the reads outstanding from the package, because only the top-level benches hold the required figures.
-- The interrupt and corrector race tests take the cycle of the event from `irq_o` (`top_registers`, `iqc_top_race`, `top_rule_solver_busy`, `top_rule_solved_clear`, `top_rule_reject_pair`) and `top_queue_race` checks push acceptance against STATUS only, because the specification bounds the solve to 8,192 cycles without giving its cycle, so those tests do not hold a cycle-exact expectation of their own. A design in which `irq_o` and the register it reports were late by the same cycle would pass them.
+- The interrupt and corrector race tests take the cycle of the event from `irq_o` (`top_registers`, `iqc_top_race`, `top_rule_solver_busy`, `top_rule_solved_clear`, `top_rule_reject_pair`) and `top_queue_race` checks push acceptance against STATUS only, because the specification bounds the solve to 8,192 cycles without giving its cycle, so those tests do not hold a cycle-exact expectation of their own. `top_registers` does the same for the sequence error and the discard, whose cycles the interface document gives (Registers, Interrupts), because its bench has not yet been brought in line with that text. A design in which `irq_o` and the register it reports were late by the same cycle would pass them.
 - Some top-level checks are thinner than their rule: `top_sfu_share` has only 3 and 4 cycles of Cholesky or spectrum issues inside its two solves; `top_ring_counters` takes only a 2^15-record ring across the 2^16 record count; `top_ring_rd_race` holds a record for 2,000 cycles, not without end; `top_irq_masks` checks `irq_o` after the 8,192-cycle solve bound and not in every cycle of a solve; the cut of equal denominators at the fourth peak is not checked at the top level, because the proof-size top has 8 angles and no production-size program makes that case; and the counters of the corrector are not taken past 2^32 in any test.
 - The peak rule of the specification (Spectrum and peaks) also makes the first angle of a plateau on a falling slope a peak, while its summary sentence names flat minima only. The model and the design follow the rule, and `top_rule_peak_ties` checks it.
 - The directed tie cases of `top_rule_peak_ties` are written in `dv/tb/gen_top_vectors.py` (`TIE_CASES`) and not in `dv/tests/cases/`.
@@ -181,5 +181,5 @@ and memory are of our 8-core, 23 GB build machine.
 - `make lint elab test` takes longer than its ten-minute aim, because `iqc_top_w18` alone runs for about ten minutes and its 2^18-frame window cannot be split, and `top_ring_counters` runs for about nine minutes, since no register presets the record count and all 65,552 requests of its 2^16 crossing run at the proof size.
 - Fewer comments of `rtl/` than the three quarters that the house style asks for are bare labels, because the rest explain hazards, schedules and timing choices.
 - The leading-zero count is written in nine places (`hk_cfma_lzc`, loops in `hk_cov_fadd`, `hk_cov_fmul`, `hk_cov_fb`, `hk_chol_factor`, `hk_spec` and the binary16 conversion of `hk_pkg`, a tree in `hk_snap_cal`, a function in `hk_sfu_recip`) and binary16 class tests are repeated outside `hk_pkg`, because sharing them changes units whose layout runs are of the present RTL (for `hk_snap`, runs that did not complete and its trial).
-- Some names in `rtl/` break the house style (a local enum and two local packed structs in `hk_chol_factor` and `hk_snap_cal`, three local packed structs of checker code in `hk_chol` (`ghost_issue_t`) and `hk_chol_chains` (`ghost_tag_t`, `ghost_entry_t`), `exp_t` declared again in four files, flops named as ports without `_q` in `hk_cfma_real` and `hk_fp_round`, the abbreviation `cnt_q`), because renaming them changes units whose layout runs are of the present RTL (for `hk_snap`, runs that did not complete and its trial).
+- Some names in `rtl/` break the house style (a local enum and two local packed structs in `hk_chol_factor` and `hk_snap_cal`, three local packed structs of checker code in `hk_chol` (`ghost_issue_t`) and `hk_chol_chains` (`ghost_tag_t`, `ghost_entry_t`), `exp_t` declared again in four files, flops named as ports without `_q` in `hk_cfma_real` and `hk_fp_round`, the abbreviation `cnt_q`, register fields and widths written as bare literals in `hk_ctl_regs` and `hk_ctl_writer` (the `WLOG`, `lambda` and `RING_LOG` fields, read-back concatenations, 16-bit record counts), the `IRQ_STATUS`, `IRQ_ENABLE` and `PUSH_ERR` bit positions as local parameters instead of packed structs of the package, `RESP_OKAY` and `BURST_INCR` declared again in `hk_ctl_writer` and `hk_snap_reader`, and the local type `record_beats_t`), because renaming them changes units whose layout runs are of the present RTL (for `hk_snap`, runs that did not complete and its trial).
 - No assertion bounds the corrector solver to its 8,192-cycle guard, and `hk_iqc_moments` does not assert that it starts a solve only while the solver is idle (the solver asserts it), because adding them changes units whose layout rows are of the present RTL.
