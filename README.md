@@ -121,7 +121,7 @@ targets.
 | control outputs known from the first clock edge in reset, at gate level | known | known on every edge of the six runs above | a1c3c85, `ctl_unit` e1db7b6 | `make gates` |
 | layouts routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | every design | not met: 5 of 10 designs laid out at the present flow configuration, all five met (`hk_spec` BC hold 8.8 ps, `hk_chol_subst` 4.5 ps, `hk_snap` routed with 0 violations); the other five not yet laid out at it, see Layout per unit | 9881f2b | `make pnr` |
 | time of `make lint elab test`, clean clone, 8 cores | 10 minutes | `make test` with the vectors 12.9 minutes (776 s) for the 42 tests of the list at 36e7d7c, with one unit layout on 3 of the cores alongside, lint and elaboration not timed alone. The list holds 62 tests, and `make test` alone has not been timed on them | 36e7d7c | `make test` |
-| time of the whole CI command, clean clone, 8 cores | 30 minutes | 22.9 minutes (1,373 s) with `CORES=8`, alone, at a1c3c85 (50 tests); about 53 minutes with `CORES=3` beside three and four unit layouts at 2c62a59 (62 tests), not timed alone since | a1c3c85, 2c62a59 | `.ci/run` (`make lint elab test coverage formal mutants`) |
+| time of the whole CI command, clean clone, 8 cores | 30 minutes | not met: 34.1 minutes (2,043 s) on the CI machine at d9ed2c6 (62 tests, its core count not given); 22.9 minutes (1,373 s) with `CORES=8`, alone, at a1c3c85 (50 tests) | d9ed2c6, a1c3c85 | `.ci/run` (`make lint elab test coverage formal mutants`) |
 
 ## Layout per unit
 
@@ -178,6 +178,7 @@ and memory are of our 8-core, 23 GB build machine.
 - The peak rule of the specification (Spectrum and peaks) also makes the first angle of a plateau on a falling slope a peak, while its summary sentence names flat minima only. The model and the design follow the rule, and `top_rule_peak_ties` checks it.
 - The directed tie cases of `top_rule_peak_ties` are written in `dv/tb/gen_top_vectors.py` (`TIE_CASES`) and not in `dv/tests/cases/`.
 - A write response later than 64 cycles after WLAST breaks the specification's Latency bound, because the result writer has one record in flight.
+- The whole CI command takes longer than its half-hour aim (34.1 minutes at d9ed2c6 on the CI machine), because `make formal`, whose cover task `top_order_deep_cover` runs to its 900 s limit, starts only after `make test`, whose longest path (the production-size build and `iqc_top_w18`) takes about 13 minutes. Running the proofs beside the tests would save about 14 minutes, but would run up to twice `CORES` processes at once and could push the longer proofs (`chol_timing_cover`, 480 s alone) past their 900 s limit on a loaded machine, so the targets still run one after another.
 - `make lint elab test` takes longer than its ten-minute aim, because `iqc_top_w18` alone runs for about ten minutes and its 2^18-frame window cannot be split, and `top_ring_counters` runs for about nine minutes, since no register presets the record count and all 65,552 requests of its 2^16 crossing run at the proof size.
 - Fewer comments of `rtl/` than the three quarters that the house style asks for are bare labels, because the rest explain hazards, schedules and timing choices.
 - The leading-zero count is written in nine places (`hk_cfma_lzc`, loops in `hk_cov_fadd`, `hk_cov_fmul`, `hk_cov_fb`, `hk_chol_factor`, `hk_spec` and the binary16 conversion of `hk_pkg`, a tree in `hk_snap_cal`, a function in `hk_sfu_recip`) and binary16 class tests are repeated outside `hk_pkg`, because sharing them changes units whose layout runs are of the present RTL (for `hk_snap`, runs that did not complete and its trial).
