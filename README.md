@@ -142,7 +142,7 @@ Layout, gives the flow and the reason for each size.
 | Design | Layout size | Cells | WC setup | WC hold | BC setup | BC hold | Recovery, removal (worst corner) | Router DRC | Commit | Present |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `hk_ctl` | production | 23,893 | 224.0 ps | 63.9 ps | 348.0 ps | 13.8 ps | 980.9 ps, 29.0 ps | 0 | 9881f2b | yes |
-| `hk_sfu` | production | 40,477 | 637.5 ps | 55.6 ps | 1,087.6 ps | 1.1 ps | 829.8 ps, 15.7 ps | 0 | 7bf41c1 | no, configuration changed at 9881f2b |
+| `hk_sfu` | production | 40,477 | 641.2 ps | 68.3 ps | 1,082.2 ps | 9.2 ps | 837.0 ps, 15.0 ps | 0 | 9881f2b | yes |
 | `hk_spec` | production | 30,091 | 359.1 ps | 51.4 ps | 884.8 ps | 8.8 ps | 1,149.8 ps, 13.0 ps | 0 | 9881f2b | yes |
 | `hk_snap` | production | 51,121 | 22.2 ps | 69.4 ps | 240.4 ps | 8.1 ps | 866.0 ps, 21.4 ps | 0 | 9881f2b | yes |
 | `hk_iqc` | 2 of 16 channels | 21,097 | 19.4 ps | 70.2 ps | 215.0 ps | 12.5 ps | 1,075.4 ps, 14.3 ps | 0 | 9881f2b | yes |
@@ -150,7 +150,7 @@ Layout, gives the flow and the reason for each size.
 | `hk_cov` | 8-element subarray | 36,135 | 38.4 ps | 38.8 ps | 217.8 ps | 4.4 ps | 793.9 ps, 15.1 ps | 0 | 1b2eb51 | no, configuration changed at 9881f2b |
 | `hk_chol_factor` | 8-element subarray | 34,378 | 85.7 ps | 59.4 ps | 810.0 ps | 7.2 ps | 850.4 ps, 17.7 ps | 0 | b1a9a5b | no, configuration changed at 9881f2b |
 | `hk_chol_subst` | 4 of 8 chain slices, 64 angles | 33,224 | 723.5 ps | 57.8 ps | 1,114.3 ps | 4.5 ps | 915.5 ps, 15.2 ps | 0 | 9881f2b | yes |
-| `hk_chol` | proof size | 26,431 | 291.0 ps | 53.8 ps | 918.0 ps | 5.3 ps | 872.1 ps, 28.1 ps | 0 | 732dfdb | no, configuration changed at 9881f2b |
+| `hk_chol` | proof size | 26,431 | 291.5 ps | 58.3 ps | 919.6 ps | 10.8 ps | 873.3 ps, 27.1 ps | 0 | 9881f2b | yes |
 
 ## Known issues
 
