@@ -323,12 +323,21 @@ it is the number of records whose push found fewer than three free places.
      - at production size, two windows of 2^14 frames solved and swapped
        in while the 32-entry queue is kept full with requests that share
        one calibration, on a 64-cycle memory with four reads outstanding.
-       Every record bit for bit and every beat and register checkpoint
-       against the model, latency and request period against the targets
-       and the Latency bound, each solve at most 8,192 cycles long as
-       ``solve_busy_o`` of the special-function unit shows it, with the
-       Cholesky or spectrum unit issuing to the unit and the queue read full
-       during each solve
+       The bench times one request alone from its push to its WLAST,
+       finds the first solve's start from the stream (the fifth cycle after
+       the window's last sample) and starts the queue at a cycle from which,
+       whole lane periods later, a record's WLAST falls 128 cycles plus the
+       spectrum and write cycles after that start. The first solve must
+       then hold every Cholesky issue of one request (16) and the four
+       reciprocals of one spectrum. Every record bit for bit and every beat
+       and register checkpoint against the model, latency and request
+       period against the targets and the Latency bound, the predicted
+       cycle of the window's last sample, each solve at most 8,192 cycles
+       long as ``solve_busy_o`` of the special-function unit shows it, and
+       in each solve at least one Cholesky or spectrum issue to the unit
+       and the queue read full. The Cholesky and spectrum issues of each
+       solve are reported, 16 and 4 in the first and 3 and 0 in the second
+       in the run of ``make test``
    * - ``top_arith``
      - at proof size, the requests of ``dv/tests/cases/top_arith.txt``:
        calibrated parts whose exact value lies below 2^-14 and rounds to a
@@ -457,8 +466,17 @@ it is the number of records whose push found fewer than three free places.
        writes of one to every other bit (``DONE`` among them), masked under
        every other enable and cleared by a write of one. The bench keeps
        ``IRQ_STATUS`` and ``IRQ_ENABLE`` as the interface defines them and
-       compares ``irq_o`` with them in every cycle, except while a window is
-       solved, whose cycle it does not know. The swap is timed from the
+       compares ``irq_o`` with them in every cycle, while the windows arrive
+       and while they are solved too. Because the cycle in which a solved
+       set becomes pending is not specified, the bench keeps every state
+       that the set's event allows in any cycle from the fifth after the
+       window's last sample to 8,192 cycles after that, and drops each one
+       that ``irq_o`` or an ``IRQ_STATUS`` read contradicts. ``irq_o``
+       fails in a cycle where it matches none, and so does a set that is
+       not pending by the end of that span. During each solve
+       ``IRQ_STATUS`` reads alternate with ``IRQ_ENABLE`` writes that turn
+       the solved bits and the others on and off, until the event's cycle
+       is known and for eight pairs after it. The swap is timed from the
        marked sample on the ADC ports, so the line must rise in the third
        cycle after it
    * - ``top_axi_order``

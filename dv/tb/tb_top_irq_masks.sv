@@ -6,7 +6,6 @@ module tb_top_irq_masks;
   localparam int unsigned Frames = 1 << HK_WLOG_MIN;
   localparam int unsigned WindowSamples = Frames * HK_CHANNELS;
   localparam logic [31:0] CtrlWord = 32'h0000_0e03;  // correct, estimate, WLOG 14
-  localparam int unsigned SolveWait = 9_000;  // past the solver's 8,192-cycle limit
   localparam logic [IRQ_BITS-1:0] AllBits = '1;
 
   localparam logic [IRQ_BITS-1:0] Done = 10'(1 << IRQ_DONE);
@@ -30,46 +29,140 @@ module tb_top_irq_masks;
   // cycle t. Record events come from the B channel with the model's flags
   // of the record, and a swap from a chirp-marked channel 0 sample on the
   // ADC ports in cycle t, which is in the input register and swaps in t+1.
-  // Solves are left out, so the line is compared only while armed, which
-  // the test clears while a window is solved.
-  logic [IRQ_BITS-1:0] model_status = '0;
+  //
+  // The cycle in which a solved set becomes pending is not specified. It
+  // lies from the fifth cycle after the window's last sample is on the ADC
+  // ports (the solver busy bit of IQC_STATUS) to 8,192 cycles after that
+  // (specification, Solver). So the bench keeps every state that an event
+  // in one of those cycles allows, adds one in each cycle of the span, and
+  // drops each state that irq_o or an IRQ_STATUS read contradicts. irq_o
+  // fails in a cycle where it matches none of them, and a state without
+  // the event is dropped after the last cycle of the span.
+  typedef struct packed {
+    logic [IRQ_BITS-1:0] status;       // IRQ_STATUS in this cycle
+    logic [IRQ_BITS-1:0] read_status;  // in the setup cycle of the last IRQ_STATUS read
+    logic                irq;          // irq_o in this cycle
+    logic                solved;       // the window's set has become pending
+    longint unsigned     event_first;  // cycles of that event that lead to this state
+    longint unsigned     event_last;
+  } outcome_t;
+
+  localparam int unsigned SolveStartDelay = 5;  // interface, IQC_STATUS busy bit
+  localparam int unsigned SolveBound = 8192;  // specification, Solver
+
+  outcome_t outcomes[$];
   logic [IRQ_BITS-1:0] model_enable = '0;
-  logic model_irq = 1'b0;
   bit active = 1'b0;  // this program runs
   bit armed = 1'b0;
   bit swap_pending = 1'b0;  // a solved set waits for its chirp marker
   logic swap_next = 1'b0;
   logic [7:0] flag_queue[$];  // model flags of the records not yet answered
   longint unsigned line_checked = 0;
+  longint unsigned solve_line_checked = 0;  // of them while a set could still become pending
   int unsigned line_failures = 0;
+  int unsigned read_failures = 0;
   int unsigned swap_events = 0;
+
+  // window and solve in progress
+  longint unsigned window_samples = 0;
+  int unsigned windows_ended = 0;
+  logic [IRQ_BITS-1:0] window_bits[2];  // bits that each window's set raises
+  bit solve_open = 1'b0;
+  longint unsigned solve_first = 0;
+  longint unsigned solve_last = 0;
+  logic [IRQ_BITS-1:0] solve_bits = '0;
+  int unsigned solves_resolved = 0;
+  longint unsigned resolved_first[2];
+  longint unsigned resolved_last[2];
+  longint unsigned window_last_sample[2];
+
+  function automatic string outcome_text();
+    string text;
+    text = "";
+    foreach (outcomes[k]) begin
+      text = {
+        text,
+        $sformatf(
+            " {irq %0d status %b%s}",
+            outcomes[k].irq,
+            outcomes[k].status,
+            outcomes[k].solved ? $sformatf(
+                " set pending in %0d to %0d", outcomes[k].event_first, outcomes[k].event_last
+            ) : ""
+        )
+      };
+    end
+    return text;
+  endfunction
+
+  function automatic void reset_outcomes();
+    outcomes.delete();
+    outcomes.push_back('{default: '0});
+  endfunction
+
+  initial reset_outcomes();
 
   always @(posedge env.clk) begin
     logic [IRQ_BITS-1:0] events;
     logic [IRQ_BITS-1:0] clear;
+    outcome_t kept[$];
+    outcome_t next[$];
     if (active && env.in_reset) begin
-      model_status = '0;
+      reset_outcomes();
       model_enable = '0;
-      model_irq = 1'b0;
       swap_pending = 1'b0;
       swap_next = 1'b0;
       flag_queue.delete();
+      window_samples = 0;
+      windows_ended = 0;
+      solve_open = 1'b0;
     end else if (active) begin
+      // the line of this cycle
       if (armed) begin
         line_checked++;
-        if (env.irq !== model_irq) begin
+        if (solve_open) solve_line_checked++;
+        kept.delete();
+        foreach (outcomes[k]) if (outcomes[k].irq === env.irq) kept.push_back(outcomes[k]);
+        if (kept.size() == 0) begin
           line_failures++;
           if (line_failures <= 10) begin
             env.check(1'b0, $sformatf(
-                      "irq_o %0d in cycle %0d, expected %0d from status %b and enable %b before it",
+                      "irq_o %0d in cycle %0d, expected from status and enable %b before it:%s",
                       env.irq,
                       env.cycle,
-                      model_irq,
-                      model_status,
-                      model_enable
+                      model_enable,
+                      outcome_text()
                       ));
           end
+        end else begin
+          outcomes = kept;
         end
+      end
+
+      // an IRQ_STATUS read ends in this cycle, or starts
+      if (env.psel && env.penable && env.pready && !env.pwrite &&
+          env.paddr[HK_APB_ADDR_W-1:2] == REG_IRQ_STATUS[HK_APB_ADDR_W-1:2]) begin
+        kept.delete();
+        foreach (outcomes[k]) begin
+          if (outcomes[k].read_status == env.prdata[IRQ_BITS-1:0]) kept.push_back(outcomes[k]);
+        end
+        if (kept.size() == 0) begin
+          read_failures++;
+          if (read_failures <= 10) begin
+            env.check(1'b0, $sformatf(
+                      "IRQ_STATUS read %b in cycle %0d, expected one of the states:%s",
+                      env.prdata[IRQ_BITS-1:0],
+                      env.cycle,
+                      outcome_text()
+                      ));
+          end
+        end else begin
+          outcomes = kept;
+        end
+      end
+      if (env.psel && !env.penable && !env.pwrite &&
+          env.paddr[HK_APB_ADDR_W-1:2] == REG_IRQ_STATUS[HK_APB_ADDR_W-1:2]) begin
+        foreach (outcomes[k]) outcomes[k].read_status = outcomes[k].status;
       end
 
       // events of this cycle
@@ -93,19 +186,90 @@ module tb_top_irq_masks;
         swap_pending = 1'b0;
       end
 
-      // writes decided in this cycle
+      // writes decided in this cycle, and the set's event in every cycle
+      // of its span
       clear = env.write_setup(REG_IRQ_STATUS) ? env.pwdata[IRQ_BITS-1:0] : '0;
-      model_irq = |(model_status & model_enable);
-      model_status = (model_status & ~clear) | events;
+      next.delete();
+      foreach (outcomes[k]) begin
+        outcome_t state;
+        state = outcomes[k];
+        state.irq = |(state.status & model_enable);
+        state.status = (state.status & ~clear) | events;
+        if (!(solve_open && env.cycle == solve_last && !state.solved)) next.push_back(state);
+        if (solve_open && !outcomes[k].solved && env.cycle >= solve_first &&
+            env.cycle <= solve_last) begin
+          state.status |= solve_bits;
+          state.solved = 1'b1;
+          state.event_first = env.cycle;
+          state.event_last = env.cycle;
+          next.push_back(state);
+        end
+      end
       if (env.write_setup(REG_IRQ_ENABLE)) model_enable = env.pwdata[IRQ_BITS-1:0];
+
+      // equal states merge
+      outcomes.delete();
+      foreach (next[k]) begin
+        bit merged;
+        merged = 1'b0;
+        foreach (outcomes[j]) begin
+          if (!merged && outcomes[j].status == next[k].status &&
+              outcomes[j].read_status == next[k].read_status && outcomes[j].irq == next[k].irq &&
+              outcomes[j].solved == next[k].solved) begin
+            if (next[k].event_first < outcomes[j].event_first) begin
+              outcomes[j].event_first = next[k].event_first;
+            end
+            if (next[k].event_last > outcomes[j].event_last) begin
+              outcomes[j].event_last = next[k].event_last;
+            end
+            merged = 1'b1;
+          end
+        end
+        if (!merged) outcomes.push_back(next[k]);
+      end
+
+      // the set's event known, or its span passed without it
+      if (solve_open) begin
+        bit all_solved;
+        all_solved = 1'b1;
+        foreach (outcomes[k]) if (!outcomes[k].solved) all_solved = 1'b0;
+        if (all_solved) begin
+          resolved_first[solves_resolved] = outcomes[0].event_first;
+          resolved_last[solves_resolved] = outcomes[0].event_last;
+          foreach (outcomes[k]) begin
+            if (outcomes[k].event_first < resolved_first[solves_resolved]) begin
+              resolved_first[solves_resolved] = outcomes[k].event_first;
+            end
+            if (outcomes[k].event_last > resolved_last[solves_resolved]) begin
+              resolved_last[solves_resolved] = outcomes[k].event_last;
+            end
+            outcomes[k].solved = 1'b0;
+          end
+          solve_open = 1'b0;
+          solves_resolved++;
+        end
+      end
+
+      // the last sample of a window opens its span
+      if (env.adc_valid && windows_ended < 2) begin
+        window_samples++;
+        if (window_samples == longint'(windows_ended + 1) * WindowSamples) begin
+          window_last_sample[windows_ended] = env.cycle;
+          solve_first = env.cycle + SolveStartDelay;
+          solve_last = env.cycle + SolveStartDelay + SolveBound;
+          solve_bits = window_bits[windows_ended];
+          solve_open = 1'b1;
+          windows_ended++;
+        end
+      end
     end
   end
 
   // IRQ_STATUS against the expected value, all ten bits
   task automatic expect_status(input logic [IRQ_BITS-1:0] expected, input string what);
     env.reg_expect(REG_IRQ_STATUS, 32'(expected), 32'h0000_03ff, what);
-    env.check(model_status == expected, $sformatf(
-              "%s: the bench's own status %b agrees with %b", what, model_status, expected));
+    env.check(outcomes.size() == 1 && outcomes[0].status == expected, $sformatf(
+              "%s: the bench's own status agrees with %b:%s", what, expected, outcome_text()));
   endtask
 
   task automatic write_enable(input logic [IRQ_BITS-1:0] bits);
@@ -231,34 +395,44 @@ module tb_top_irq_masks;
     return 1'b0;
   endfunction
 
-  // One window of the race samples, then past the solver's limit. The line
-  // is not compared while the set is solved, since the bench does not know
-  // the cycle of the solve.
-  task automatic window(input int number);
-    armed = 1'b0;
+  // One window of the race samples, whose set raises the given bits. While
+  // it is solved, reads of IRQ_STATUS alternate with writes of IRQ_ENABLE
+  // from the list, until the bench knows the cycle of the set's event and
+  // for eight pairs after it. The line is compared in every cycle.
+  task automatic window(input int number, input logic [IRQ_BITS-1:0] bits,
+                        input logic [IRQ_BITS-1:0] enables[$]);
+    logic [31:0] data;
+    int unsigned pairs;
+    int unsigned after;
+    window_bits[number] = bits;
     for (int unsigned k = number * WindowSamples; k < (number + 1) * WindowSamples; k++) begin
       env.replay_race_sample(k, 1'b0);
     end
     env.wait_source_empty();
-    env.cycles(SolveWait);
+    pairs = 0;
+    after = 0;
+    while (after < 8 && env.cycle < solve_last + 16) begin
+      env.reg_read(REG_IRQ_STATUS, data);
+      env.reg_write(REG_IRQ_ENABLE, 32'(enables[pairs%enables.size()]));
+      pairs++;
+      if (solves_resolved > number) after++;
+    end
+    env.check(solves_resolved > number, $sformatf(
+              "window %0d: last sample in cycle %0d, set pending in cycle %0d to %0d as irq_o and %0d IRQ_STATUS reads show, within cycles %0d to %0d",
+              number,
+              window_last_sample[number],
+              resolved_first[number],
+              resolved_last[number],
+              pairs,
+              window_last_sample[number] + SolveStartDelay,
+              window_last_sample[number] + SolveStartDelay + SolveBound
+              ));
     env.reg_expect(REG_IQC_STATUS, 32'h1, 32'h3, $sformatf(
                    "window %0d solved: set pending, solver idle", number));
     env.reg_expect(REG_IQC_REJECT0, env.race_reject_word(number, 0), 32'hffff_ffff, $sformatf(
                    "window %0d: reject reasons of channels 0 to 7 as the model's", number));
     env.reg_expect(REG_IQC_REJECT1, env.race_reject_word(number, 1), 32'hffff_ffff, $sformatf(
                    "window %0d: reject reasons of channels 8 to 15 as the model's", number));
-  endtask
-
-  // Arm the line comparison with the status that the interface gives for
-  // the events so far. The model is set between edges, away from its own
-  // update, and the task returns at a rising edge, where the APB host
-  // expects its next transfer to be started.
-  task automatic arm(input logic [IRQ_BITS-1:0] expected);
-    @(negedge env.clk);
-    model_status = expected;
-    model_irq = |(expected & model_enable);
-    armed = 1'b1;
-    @(posedge env.clk);
   endtask
 
   task automatic corrector_bits();
@@ -274,19 +448,18 @@ module tb_top_irq_masks;
     env.write_iqc_ctrl(CtrlWord, 1'b0, "estimation on, WLOG 14");
 
     // IQC_REJECT, masked while raised
-    window(0);
     first = Solved | Reject;
-    arm(first);
+    window(0, first, '{Solved, '0, Reject, AllBits, first, AllBits & ~first, Overrun});
+    write_enable('0);
     expect_status(first, "first set solved with rejected channels");
     mask_and_clear(Reject, Solved, "IQC_REJECT");
     write_clear(Solved);
     expect_status('0, "IQC_SOLVED cleared");
 
     // IQC_OVERRUN and IQC_REJECT again, enabled while raised
-    write_enable(Overrun | Reject);
-    window(1);
     second = Solved | Reject | Overrun;
-    arm(second);
+    window(1, second, '{Overrun, Reject, '0, Solved, AllBits, AllBits & ~second, Overrun | Reject});
+    write_enable(Overrun | Reject);
     expect_status(second, "second set solved while the first is pending");
     env.check(env.irq, "IQC_OVERRUN and IQC_REJECT raised under their enables: irq_o high");
     write_clear(Reject);
@@ -320,10 +493,12 @@ module tb_top_irq_masks;
     env.reg_expect(REG_IQC_SWAPS, 32'h1, 32'hffff_ffff, "one swap counted");
     env.reg_expect(REG_IQC_STATUS, 32'h0, 32'h1, "no set pending after the swap");
     mask_and_clear(Swap, '0, "IQC_SWAP");
-    env.check(line_failures == 0, $sformatf(
-              "irq_o against IRQ_STATUS & IRQ_ENABLE in %0d cycles, %0d different",
+    env.check(line_failures == 0 && read_failures == 0 && solves_resolved == 2, $sformatf(
+              "irq_o against IRQ_STATUS & IRQ_ENABLE in %0d cycles (%0d of them while a set could become pending), %0d different, %0d IRQ_STATUS reads different",
               line_checked,
-              line_failures
+              solve_line_checked,
+              line_failures,
+              read_failures
               ));
     armed = 1'b0;
   endtask
