@@ -416,12 +416,27 @@ it is the number of records whose push found fewer than three free places.
        ring writes and a ``TAB_DATA`` read right after a push (PSLVERR), a
        push right after ``QUEUE_EN`` is set or cleared, a ``TAB_DATA`` write
        decided one cycle before and one after the last write response
-       (refused, then accepted), a channel sequence error and a stream
-       discard each timed before, in and after the setup cycle of a write
-       that clears its bit (``IQC_SEQ``, ``IQC_DISCARD``), and
-       the solver busy bit of ``IQC_STATUS``, which the corrector scripts
-       mask, read in every transfer while one window of 2^14 frames is
-       solved
+       (refused, then accepted), and the solver busy bit of
+       ``IQC_STATUS``, which the corrector scripts mask, read in every
+       transfer while one window of 2^14 frames is solved. The corrector
+       events are timed from the cycle t of their sample on the ADC ports,
+       at the cycles E of the interface document (Interrupts): a sequence
+       error in t+2, a discard in t+4 and a swap in t+1. ``IRQ_STATUS`` is
+       read in every cycle from E-1 (E-3 for the discard) to E+3, and
+       ``IQC_SEQ_ERRORS`` and ``IQC_DISCARDS`` in E and E+1. Eight swaps of
+       sets solved from windows of 2^14 frames have ``IRQ_STATUS``,
+       ``IQC_SWAPS`` and ``IQC_STATUS`` bit 0 each read in E and E+1, and
+       the last marker is out of order, so its swap must show one cycle
+       before its sequence error. A read set up in E must not show the
+       event and one set up in E+1 must. A write of one to the event's bit
+       is set up in E-1, E and E+1 and at further offsets for the sequence
+       error and the discard, and the bit must stay set exactly when the
+       event falls in or after that setup cycle. ``irq_o`` is compared in
+       every cycle around the event with the status bit of the cycle
+       before, with only that bit enabled (and ``IQC_SEQ`` for the marker
+       out of order), so it must rise in E+2.
+       Every expected cycle comes from the cycles of the sample and of the
+       write, never from ``irq_o``
    * - ``top_ring_limits``
      - at proof size, a four-record ring at 0xffffffc0 that wraps to
        address 0, ``RING_LOG`` 15 with ``RING_RD`` 0x8000 and 0x8001, the
@@ -536,13 +551,20 @@ it is the number of records whose push found fewer than three free places.
        coefficients. Every beat must follow the correction formula with
        exact 17-bit differences
    * - ``top_rule_solver_busy``
-     - at proof size, one window of 2^14 frames twice from reset, with
-       ``IQC_STATUS`` read back to back from eight cycles before the last
-       sample until the set is pending, one cycle apart in the two runs.
-       Reads set up before the fifth cycle after the last sample must show
-       neither bit and every later one exactly one of busy and pending, the
-       change at the cycle of the solve that ``irq_o`` gives, within 8,192
-       cycles of the last sample
+     - at proof size, the first window of ``iqc_race_samples.txt`` (2^14
+       frames) eight times from reset, so that every run solves it in the
+       same cycles. The first two runs read ``IQC_STATUS`` back to back
+       from eight cycles before the last sample L until the set is pending,
+       one cycle apart, and the last setup cycle whose read shows bit 1 is
+       the cycle E in which the set becomes pending (interface,
+       Interrupts). Reads set up before L+5 must show neither bit, later
+       ones up to E bit 1 alone and those from E+1 bit 0 alone, with E
+       within 8,192 cycles of L. The other six runs read ``IRQ_STATUS``,
+       ``IQC_REJECT0`` and ``IQC_REJECT1`` in planned cycles, so that each
+       is read in every cycle from E-1 to E+4. Each must hold its old value
+       up to E and show ``IQC_SOLVED``, ``IQC_REJECT`` and the model's
+       reasons from E+1, and ``irq_o``, with only ``IQC_SOLVED`` enabled,
+       must rise in E+2 in every run
    * - ``top_rule_solved_clear``
      - at proof size, one window of 2^14 frames per run, the first timing
        the solve from ``irq_o``, then a write of one to ``IQC_SOLVED`` set

@@ -254,8 +254,7 @@ module tb_top_registers;
     // the last accepted push consumed the staged address
     refused_push(4'b0101, 32'(QUEUE_DEPTH), "push into the full queue, nothing staged");
     env.reg_write(REG_CTRL, 32'h0);
-    refused_push(4'b1101, 32'(QUEUE_DEPTH),
-                 "push into the full queue, disabled, nothing staged");
+    refused_push(4'b1101, 32'(QUEUE_DEPTH), "push into the full queue, disabled, nothing staged");
     env.reg_write(REG_REQ_ADDR, env.next_row_addr() | 32'h20);
     refused_push(4'b1011, 32'(QUEUE_DEPTH) | 32'(1 << STATUS_STAGED),
                  "push into the full queue, disabled, misaligned");
@@ -264,8 +263,7 @@ module tb_top_registers;
                  "push into the full queue, misaligned");
     staged = env.next_row_addr();
     env.reg_write(REG_REQ_ADDR, staged);
-    refused_push(4'b0001, 32'(QUEUE_DEPTH) | 32'(1 << STATUS_STAGED),
-                 "push into the full queue");
+    refused_push(4'b0001, 32'(QUEUE_DEPTH) | 32'(1 << STATUS_STAGED), "push into the full queue");
 
     // the ring released, every accepted request gives its record in order
     env.monitor_consume = 1'b1;
@@ -361,7 +359,8 @@ module tb_top_registers;
         env.u_apb.read(addrs[k], rdata, error, waits);
         env.check(error, "TAB_DATA read right after a push: PSLVERR");
       end else begin
-        env.u_apb.write(addrs[k], (addrs[k] == REG_TAB_DATA) ? ~word0 : 32'h0000_0002, error, waits);
+        env.u_apb.write(addrs[k], (addrs[k] == REG_TAB_DATA) ? ~word0 : 32'h0000_0002, error,
+                        waits);
         env.check(error, $sformatf("write to %03h right after a push: PSLVERR", addrs[k]));
       end
       env.wait_records(env.accepted_rows.size(), 50_000);
@@ -473,52 +472,102 @@ module tb_top_registers;
   endtask
 
   // ---------------------------------------------------------------------------
-  // SEQUENCE ERROR AGAINST A CLEARING WRITE
+  // CORRECTOR EVENT CYCLES
   // ---------------------------------------------------------------------------
-  // An event in the setup cycle of the clearing write wins (interface,
-  // Interrupts), so IQC_SEQ stays set exactly when the sequence error falls
-  // in or after that cycle. The specification does not fix the cycle of the
-  // error relative to the sample on the ports, so a first run takes it from
-  // irq_o, which rises two cycles after an event (as top_irq_race checks
-  // for the request events). Each trial then starts the clearing write a
-  // different number of cycles after the samples.
-  localparam int unsigned RaceTrials = 10;
+  // A sample on the ADC ports in cycle t raises a swap in t+1, a sequence
+  // error in t+2 and a discard in t+4 (interface, Interrupts). An event in
+  // cycle E shows in reads set up in E+1 or later (interface, Registers), so
+  // its status bit is set from E+1 and irq_o, the enabled status bits
+  // registered, from E+2. A write of one set up in cycle W clears the bit
+  // from W+1, unless the event falls in W or later.
+  localparam int SwapOffset = 1;
+  localparam int SeqOffset = 2;
+  localparam int DiscardOffset = 4;
+  localparam int unsigned IrqTraceDepth = 256;  // cycles of irq_o kept
 
+  longint unsigned read_setup_cycle = 0;
   longint unsigned clear_setup_cycle = 0;
-  longint unsigned irq_rise_cycle = 0;
-  longint unsigned bad_sample_cycle = 0;
-  logic [HK_CHAN_W-1:0] bad_channel = '0;
-  bit bad_armed = 1'b0;
-  logic irq_seen = 1'b0;
+  longint unsigned marked_cycle = 0;
+  logic [HK_CHAN_W-1:0] marked_channel = '0;
+  bit marked_armed = 1'b0;
+  logic irq_trace[IrqTraceDepth];
   int unsigned channel_next = 0;
 
   always @(posedge env.clk) begin
+    if (env.psel && !env.penable && !env.pwrite) read_setup_cycle = env.cycle;
     if (env.write_setup(REG_IRQ_STATUS)) clear_setup_cycle = env.cycle;
-    if (env.irq && !irq_seen) irq_rise_cycle = env.cycle;
-    irq_seen = env.irq;
-    if (bad_armed && env.adc_valid && env.adc_channel == bad_channel) begin
-      bad_sample_cycle = env.cycle;
-      bad_armed = 1'b0;
+    irq_trace[env.cycle%IrqTraceDepth] = env.irq;
+    if (marked_armed && env.adc_valid && env.adc_channel == marked_channel) begin
+      marked_cycle = env.cycle;
+      marked_armed = 1'b0;
     end
   end
+
+  // Returns at the edge that ends the cycle in which the marked sample is
+  // on the ADC ports, so a transfer started at once is set up in the next
+  // cycle.
+  task automatic wait_marked();
+    do @(posedge env.clk); while (!(env.adc_valid && env.adc_channel == marked_channel));
+  endtask
+
+  function automatic string cycle_name(input longint signed offset);
+    if (offset < 0) return $sformatf("E-%0d", -offset);
+    if (offset == 0) return "E";
+    return $sformatf("E+%0d", offset);
+  endfunction
+
+  // irq_o in cycles first to last, with only the event's bit enabled (or
+  // bits that show together), against the status bit of the cycle before.
+  // A clear_setup of zero means no clearing write.
+  function automatic void check_irq_trace(
+      input longint unsigned event_cycle, input longint unsigned clear_setup,
+      input longint unsigned first, input longint unsigned last, input string what);
+    string seen;
+    string expected;
+    int unsigned wrong;
+    seen = "";
+    expected = "";
+    wrong = 0;
+    for (longint unsigned c = first; c <= last; c++) begin
+      logic status_before;
+      status_before = (c - 1 >= event_cycle + 1) &&
+          !(clear_setup != 0 && event_cycle < clear_setup && c - 1 >= clear_setup + 1);
+      if (irq_trace[c%IrqTraceDepth] !== status_before) wrong++;
+      seen = {seen, irq_trace[c%IrqTraceDepth] ? "1" : "0"};
+      expected = {expected, status_before ? "1" : "0"};
+    end
+    env.check(wrong == 0 && env.cycle > last && env.cycle - first < IrqTraceDepth, $sformatf(
+              "%s: irq_o from %s to %s is %s, expected %s",
+              what,
+              cycle_name(
+                  longint'(first) - longint'(event_cycle)
+              ),
+              cycle_name(
+                  longint'(last) - longint'(event_cycle)
+              ),
+              seen,
+              expected
+              ));
+  endfunction
 
   // The next expected channel, then one channel skipped. Correction is off
   // after reset, so each beat carries its sample unchanged.
   function automatic void queue_skip();
     logic [HK_CHAN_W-1:0] good;
     good = HK_CHAN_W'(channel_next % HK_CHANNELS);
-    bad_channel = HK_CHAN_W'((channel_next + 2) % HK_CHANNELS);
-    bad_armed = 1'b1;
+    marked_channel = HK_CHAN_W'((channel_next + 2) % HK_CHANNELS);
+    marked_armed = 1'b1;
     env.u_adc.push_sample(good, 16'h0123, 16'h4567, 1'b0, 32'h4567_0123);
-    env.u_adc.push_sample(bad_channel, 16'h89ab, 16'hcdef, 1'b0, 32'hcdef_89ab);
+    env.u_adc.push_sample(marked_channel, 16'h89ab, 16'hcdef, 1'b0, 32'hcdef_89ab);
     channel_next = (channel_next + 3) % HK_CHANNELS;
   endfunction
 
-  // Trials of the race in hand, by cycles from the setup cycle to the event
-  int unsigned race_outcomes[int];
-
-  function automatic int unsigned outcomes_at(input int delta);
-    return race_outcomes.exists(delta) ? race_outcomes[delta] : 0;
+  // The next channel in order, to be discarded behind a held beat
+  function automatic void queue_discard();
+    marked_channel = HK_CHAN_W'(channel_next % HK_CHANNELS);
+    marked_armed   = 1'b1;
+    env.u_adc.push_sample(marked_channel, 16'h2468, 16'h1357, 1'b0, 32'h1357_2468);
+    channel_next = (channel_next + 1) % HK_CHANNELS;
   endfunction
 
   function automatic void queue_event(input bit discard);
@@ -530,75 +579,132 @@ module tb_top_registers;
     return discard ? "discard" : "sequence error";
   endfunction
 
-  function automatic string sample_name(input bit discard);
-    return discard ? "discarded sample" : "sample out of order";
+  function automatic int event_offset(input bit discard);
+    return discard ? DiscardOffset : SeqOffset;
   endfunction
 
-  // First run, the event cycle from irq_o
-  task automatic first_offset(input bit discard, input int limit, output int offset);
-    irq_rise_cycle = 0;
+  function automatic logic [IRQ_BITS-1:0] event_bit(input bit discard);
+    return discard ? 10'(1 << IRQ_IQC_DISCARD) : 10'(1 << IRQ_IQC_SEQ);
+  endfunction
+
+  function automatic logic [11:0] event_counter(input bit discard);
+    return discard ? REG_IQC_DISCARDS : REG_IQC_SEQ_ERRORS;
+  endfunction
+
+  // Trials by setup cycle minus event cycle
+  int unsigned status_outcomes[int];
+  int unsigned count_outcomes [int];
+  int unsigned race_outcomes  [int];
+
+  function automatic void tally(ref int unsigned outcomes[int], input int delta);
+    outcomes[delta] = outcomes.exists(delta) ? outcomes[delta] + 1 : 1;
+  endfunction
+
+  // One event, and a read of IRQ_STATUS or of the event's counter set up
+  // lead cycles (one or more) after the sample is on the ports. The read
+  // must show the event exactly when its setup cycle comes after the
+  // event's.
+  task automatic event_read(input bit discard, input bit read_counter, input int unsigned lead);
+    logic [31:0] count_before;
+    logic [31:0] value;
+    longint unsigned event_cycle;
+    longint unsigned setup;
+    int delta;
+    bit shown;
+    string register;
+    string what;
+    env.reg_write(REG_IRQ_STATUS, 32'h3ff);
+    env.reg_read(event_counter(discard), count_before);
+    env.cycles(10);
     queue_event(discard);
-    env.cycles(20);
-    offset = int'(irq_rise_cycle) - 2 - int'(bad_sample_cycle);
-    env.note($sformatf(
-             "%s on the ports in cycle %0d, irq_o rises in cycle %0d",
-             sample_name(
-                 discard
-             ),
-             bad_sample_cycle,
-             irq_rise_cycle
-             ));
-    env.check(irq_rise_cycle > bad_sample_cycle && offset >= 0 && offset <= limit, $sformatf(
-              "%s %0d cycles after its sample reached the ports", event_name(discard), offset));
+    wait_marked();
+    env.cycles(lead - 1);
+    env.reg_read(read_counter ? event_counter(discard) : REG_IRQ_STATUS, value);
+    setup = read_setup_cycle;
+    env.cycles(12);
+
+    event_cycle = marked_cycle + longint'(event_offset(discard));
+    delta = int'(setup) - int'(event_cycle);
+    shown = delta >= 1;
+    register = "IRQ_STATUS";
+    if (read_counter) register = "counter";
+    what = $sformatf("%s, %s read set up in %s", event_name(discard), register, cycle_name(delta));
+    env.check(
+        setup == marked_cycle + lead, $sformatf(
+        "%s: read set up %0d cycles after the sample, planned %0d", what, setup - marked_cycle, lead
+        ));
+    if (read_counter) begin
+      tally(count_outcomes, delta);
+      env.check(value == count_before + 32'(shown), $sformatf(
+                "%s: %0d, expected %0d", what, value, count_before + 32'(shown)));
+    end else begin
+      tally(status_outcomes, delta);
+      env.check(value[IRQ_BITS-1:0] == (shown ? event_bit(discard) : '0), $sformatf(
+                "%s: %b, expected %b", what, value[IRQ_BITS-1:0], shown ? event_bit(discard) : '0));
+    end
+    env.reg_expect(event_counter(discard), count_before + 1, 32'hffff_ffff, {what, ", counted once"
+                   });
+    check_irq_trace(event_cycle, 0, marked_cycle - 2, event_cycle + 6, what);
   endtask
 
-  // One trial, the clearing write started delay cycles after the sample
-  task automatic race_trial(input bit discard, input int unsigned delay, input int offset,
-                            input int unsigned settle);
+  // Reads set up in the event's cycle and the next must both have run.
+  function automatic void check_straddle(input int unsigned outcomes[int], input string what);
+    env.check(outcomes.exists(0) && outcomes.exists(1), $sformatf(
+              "%s set up in the event's cycle and the next: %0d, %0d",
+              what,
+              outcomes.exists(
+                  0
+              ) ? outcomes[0] : 0,
+              outcomes.exists(
+                  1
+              ) ? outcomes[1] : 0
+              ));
+  endfunction
+
+  // One event against a write of one to its bit started delay cycles after
+  // the sample is queued. The bit stays set exactly when the event falls in
+  // or after the setup cycle of the write (interface, Interrupts).
+  task automatic race_trial(input bit discard, input int unsigned delay, input int unsigned settle);
+    longint unsigned event_cycle;
+    longint unsigned setup;
     int delta;
     logic error;
     int unsigned waits;
-    logic [IRQ_BITS-1:0] event_bit;
     logic [IRQ_BITS-1:0] expected;
-    event_bit = discard ? 10'(1 << IRQ_IQC_DISCARD) : 10'(1 << IRQ_IQC_SEQ);
     env.reg_write(REG_IRQ_STATUS, 32'h3ff);
     env.cycles(10);
     fork
       queue_event(discard);
       begin
         env.cycles(delay);
-        env.u_apb.write(REG_IRQ_STATUS, 32'(event_bit), error, waits);
+        env.u_apb.write(REG_IRQ_STATUS, 32'(event_bit(discard)), error, waits);
       end
     join
+    setup = clear_setup_cycle;
     env.cycles(settle);
-    delta = int'(bad_sample_cycle) + offset - int'(clear_setup_cycle);
-    expected = (delta >= 0) ? event_bit : '0;
-    race_outcomes[delta] = outcomes_at(delta) + 1;
+    event_cycle = marked_cycle + longint'(event_offset(discard));
+    delta = int'(event_cycle) - int'(setup);
+    expected = (delta >= 0) ? event_bit(discard) : '0;
+    tally(race_outcomes, delta);
     env.check(!error, "IRQ_STATUS write without PSLVERR");
-    env.check_irq(expected, event_bit, event_bit, $sformatf(
+    check_irq_trace(
+        event_cycle, setup, marked_cycle - 2, ((event_cycle > setup) ? event_cycle : setup) + 4,
+        $sformatf("%s %0d cycles after the clearing write's setup cycle", event_name(discard), delta
+        ));
+    env.check_irq(expected, event_bit(discard), event_bit(discard), $sformatf(
                   "%s %0d cycles after the clearing write's setup cycle", event_name(discard), delta
                   ));
   endtask
 
-  function automatic void check_spread(input string what);
-    env.check(race_outcomes.exists(-1) && race_outcomes.exists(0) && race_outcomes.exists(1),
-              $sformatf(
-              "%s one cycle before, in and after the setup cycle: %0d, %0d, %0d",
-              what,
-              outcomes_at(
-                  -1
-              ),
-              outcomes_at(
-                  0
-              ),
-              outcomes_at(
-                  1
-              )
-              ));
-  endfunction
+  // ---------------------------------------------------------------------------
+  // SEQUENCE ERROR
+  // ---------------------------------------------------------------------------
+  // A channel skipped, with IRQ_STATUS read from t+1 to t+5 and
+  // IQC_SEQ_ERRORS in t+2 and t+3, then the clearing write set up before,
+  // in and after the cycle of the error.
+  localparam int unsigned RaceTrials = 10;
 
-  task automatic sequence_race();
-    int offset;
+  task automatic sequence_events();
     int unsigned errors_expected;
     env.fresh_block(9);
     env.reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_IQC_SEQ));
@@ -607,36 +713,38 @@ module tb_top_registers;
     channel_next = 1;
     env.cycles(10);
     env.check(!env.irq, "irq_o low after the first sample");
+    errors_expected = 0;
 
-    // first run: the event cycle from irq_o
-    first_offset(1'b0, 4, offset);
-    errors_expected = 1;
+    status_outcomes.delete();
+    count_outcomes.delete();
+    for (int unsigned lead = 1; lead <= SeqOffset + 3; lead++) begin
+      event_read(1'b0, 1'b0, lead);
+      errors_expected++;
+    end
+    for (int unsigned lead = SeqOffset; lead <= SeqOffset + 1; lead++) begin
+      event_read(1'b0, 1'b1, lead);
+      errors_expected++;
+    end
+    check_straddle(status_outcomes, "sequence error, IRQ_STATUS reads");
+    check_straddle(count_outcomes, "sequence error, IQC_SEQ_ERRORS reads");
 
     race_outcomes.delete();
     for (int unsigned trial = 0; trial < RaceTrials; trial++) begin
-      race_trial(1'b0, trial, offset, 10);
+      race_trial(1'b0, trial, 10);
       errors_expected++;
     end
-    check_spread("sequence errors");
+    env.check_race_offsets(race_outcomes,
+                           "sequence errors one cycle before, in and after the setup cycle");
     env.reg_expect(REG_IQC_SEQ_ERRORS, 32'(errors_expected), 32'hffff_ffff,
                    "IQC_SEQ_ERRORS counts every sample out of order");
   endtask
 
   // ---------------------------------------------------------------------------
-  // STREAM DISCARD AGAINST A CLEARING WRITE
+  // STREAM DISCARD
   // ---------------------------------------------------------------------------
-  // The same race for IQC_DISCARD. The sink holds TREADY low, so one beat
-  // is held and the next sample is discarded at the output stage. Its
-  // cycle is again taken from irq_o in a first run.
-  function automatic void queue_discard();
-    logic [HK_CHAN_W-1:0] channel;
-    channel = HK_CHAN_W'(channel_next % HK_CHANNELS);
-    bad_channel = channel;
-    bad_armed = 1'b1;
-    env.u_adc.push_sample(channel, 16'h2468, 16'h1357, 1'b0, 32'h1357_2468);
-    channel_next = (channel_next + 1) % HK_CHANNELS;
-  endfunction
-
+  // The sink holds TREADY low, so one beat is held and the next sample is
+  // discarded at the output stage, with the same reads from t+1 to t+7 and
+  // in t+4 and t+5, and the same race with a clearing write.
   task automatic hold_one_beat();
     env.u_sink.ready_pct = 0;
     env.cycles(4);
@@ -646,30 +754,45 @@ module tb_top_registers;
     env.cycles(10);
   endtask
 
-  task automatic discard_race();
-    int offset;
+  task automatic release_beat();
+    env.u_sink.ready_pct = 100;
+    env.cycles(10);
+  endtask
+
+  task automatic discard_events();
     int unsigned discards_expected;
     env.reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_IQC_DISCARD));
     env.reg_write(REG_IRQ_STATUS, 32'h3ff);
     env.cycles(10);
     env.check(!env.irq, "irq_o low before the first discard");
+    discards_expected = 0;
 
-    // first run: the event cycle from irq_o
-    hold_one_beat();
-    first_offset(1'b1, 8, offset);
-    env.u_sink.ready_pct = 100;
-    env.cycles(10);
-    discards_expected = 1;
+    status_outcomes.delete();
+    count_outcomes.delete();
+    for (int unsigned lead = 1; lead <= DiscardOffset + 3; lead++) begin
+      hold_one_beat();
+      event_read(1'b1, 1'b0, lead);
+      discards_expected++;
+      release_beat();
+    end
+    for (int unsigned lead = DiscardOffset; lead <= DiscardOffset + 1; lead++) begin
+      hold_one_beat();
+      event_read(1'b1, 1'b1, lead);
+      discards_expected++;
+      release_beat();
+    end
+    check_straddle(status_outcomes, "discard, IRQ_STATUS reads");
+    check_straddle(count_outcomes, "discard, IQC_DISCARDS reads");
 
     race_outcomes.delete();
     for (int unsigned trial = 0; trial < RaceTrials + 4; trial++) begin
       hold_one_beat();
-      race_trial(1'b1, trial, offset, 12);
+      race_trial(1'b1, trial, 12);
       discards_expected++;
-      env.u_sink.ready_pct = 100;
-      env.cycles(10);
+      release_beat();
     end
-    check_spread("discards");
+    env.check_race_offsets(race_outcomes,
+                           "discards one cycle before, in and after the setup cycle");
     env.reg_expect(REG_IQC_DISCARDS, 32'(discards_expected), 32'hffff_ffff,
                    "IQC_DISCARDS counts every discarded sample");
   endtask
@@ -688,25 +811,19 @@ module tb_top_registers;
 
   logic [31:0] noise_state = 32'h7a31_c9e5;
 
-  task automatic solver_busy();
-    int unsigned busy_reads;
-    int unsigned reads;
+  function automatic void push_noise(input int unsigned channel, input logic chirp);
+    logic [31:0] value;
+    noise_state = xorshift32(noise_state);
+    value = {{3{noise_state[31]}}, noise_state[31:19], {3{noise_state[15]}}, noise_state[15:3]};
+    env.u_adc.push_sample(HK_CHAN_W'(channel), value[15:0], value[31:16], chirp, value);
+  endfunction
+
+  // IQC_STATUS read back to back from the window's last sample until a set
+  // is pending
+  task automatic wait_solved(output int unsigned busy_reads, output int unsigned reads,
+                             output logic [31:0] status);
     longint unsigned start;
-    logic [31:0] status;
-    env.fresh_block(9);
-    env.reg_write(REG_IQC_CTRL, 32'(HK_WLOG_MIN) << IQC_WLOG_LSB | 32'(1 << IQC_ESTIMATE_EN));
-    env.reg_write(REG_IRQ_STATUS, 32'h3ff);
-    env.cycles(10);
-    for (int unsigned frame = 0; frame < WindowFrames; frame++) begin
-      for (int unsigned channel = 0; channel < HK_CHANNELS; channel++) begin
-        logic [31:0] value;
-        noise_state = xorshift32(noise_state);
-        value = {{3{noise_state[31]}}, noise_state[31:19], {3{noise_state[15]}}, noise_state[15:3]};
-        env.u_adc.push_sample(HK_CHAN_W'(channel), value[15:0], value[31:16], 1'b0, value);
-      end
-    end
     while (env.u_adc.pending() != 0) @(posedge env.clk);
-    env.reg_expect(REG_IQC_STATUS, 32'h0, 32'h0000_0001, "no set pending before the window ends");
     busy_reads = 0;
     reads = 0;
     start = env.cycle;
@@ -724,6 +841,22 @@ module tb_top_registers;
              ));
     env.check(status[0], $sformatf(
               "set pending within %0d cycles of the last sample", SolveLimit + 200));
+  endtask
+
+  task automatic solver_busy();
+    int unsigned busy_reads;
+    int unsigned reads;
+    logic [31:0] status;
+    env.fresh_block(9);
+    env.reg_write(REG_IQC_CTRL, 32'(HK_WLOG_MIN) << IQC_WLOG_LSB | 32'(1 << IQC_ESTIMATE_EN));
+    env.reg_write(REG_IRQ_STATUS, 32'h3ff);
+    env.cycles(10);
+    for (int unsigned frame = 0; frame < WindowFrames; frame++) begin
+      for (int unsigned channel = 0; channel < HK_CHANNELS; channel++) push_noise(channel, 1'b0);
+    end
+    while (env.u_adc.pending() != 0) @(posedge env.clk);
+    env.reg_expect(REG_IQC_STATUS, 32'h0, 32'h0000_0001, "no set pending before the window ends");
+    wait_solved(busy_reads, reads, status);
     env.check(
         busy_reads != 0, $sformatf(
         "IQC_STATUS solver busy seen while the set was solved (%0d of %0d reads)", busy_reads, reads
@@ -732,6 +865,248 @@ module tb_top_registers;
     env.reg_expect(REG_IQC_WINDOWS, 32'h1, 32'hffff_ffff, "one set solved");
     env.reg_expect(REG_IRQ_STATUS, 32'(1 << IRQ_IQC_SOLVED), 32'(1 << IRQ_IQC_SOLVED),
                    "IQC_SOLVED set");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SWAP CYCLE
+  // ---------------------------------------------------------------------------
+  // Each trial swaps in one set with a chirp-marked channel 0 sample and
+  // makes planned transfers around the swap's cycle E = t+1. The set left
+  // pending above goes first, and every marker starts the window whose set
+  // the next trial swaps in. IRQ_STATUS, IQC_SWAPS and IQC_STATUS bit 0 are
+  // each read in E and E+1, and three trials race a write of one to
+  // IQC_SWAP set up in E-1, E and E+1. In the last trial the marker is out
+  // of order, so its sequence error falls in E+1 and shows only from E+2.
+  typedef struct {
+    int          offset;  // setup cycle minus E
+    logic [11:0] addr;
+    bit          clear;   // a write of one to IQC_SWAP instead of a read
+  } planned_transfer_t;
+
+  localparam int unsigned SwapTrials = 8;
+
+  int unsigned swap_outcomes[int];
+
+  function automatic planned_transfer_t read_at(input int offset, input logic [11:0] addr);
+    return '{offset: offset, addr: addr, clear: 1'b0};
+  endfunction
+
+  function automatic planned_transfer_t clear_at(input int offset);
+    return '{offset: offset, addr: REG_IRQ_STATUS, clear: 1'b1};
+  endfunction
+
+  function automatic void swap_plan(input int unsigned number, output planned_transfer_t plan[$]);
+    plan.delete();
+    case (number)
+      0: begin
+        plan.push_back(read_at(0, REG_IRQ_STATUS));
+        plan.push_back(read_at(2, REG_IQC_SWAPS));
+      end
+      1: begin
+        plan.push_back(read_at(0, REG_IQC_SWAPS));
+        plan.push_back(read_at(2, REG_IQC_STATUS));
+      end
+      2: begin
+        plan.push_back(read_at(0, REG_IQC_STATUS));
+        plan.push_back(read_at(2, REG_IRQ_STATUS));
+      end
+      3: begin
+        plan.push_back(read_at(-1, REG_IQC_SWAPS));
+        plan.push_back(read_at(1, REG_IQC_SWAPS));
+      end
+      4: begin
+        plan.push_back(clear_at(-1));
+        plan.push_back(read_at(1, REG_IQC_STATUS));
+        plan.push_back(read_at(3, REG_IRQ_STATUS));
+      end
+      5: begin
+        plan.push_back(read_at(-2, REG_IQC_STATUS));
+        plan.push_back(clear_at(0));
+        plan.push_back(read_at(2, REG_IRQ_STATUS));
+      end
+      6: begin
+        plan.push_back(read_at(-1, REG_IRQ_STATUS));
+        plan.push_back(clear_at(1));
+        plan.push_back(read_at(3, REG_IRQ_STATUS));
+      end
+      default: begin
+        plan.push_back(read_at(1, REG_IRQ_STATUS));
+        plan.push_back(read_at(3, REG_IRQ_STATUS));
+      end
+    endcase
+  endfunction
+
+  // Value of a read set up in cycle setup, for a swap in swap_cycle and a
+  // clearing write set up in clear_setup (zero for none)
+  function automatic logic [31:0] swap_read_expected(
+      input logic [11:0] addr, input longint unsigned setup, input longint unsigned swap_cycle,
+      input longint unsigned clear_setup, input bit out_of_order, input logic [31:0] swaps_before);
+    logic [IRQ_BITS-1:0] bits;
+    bit shown;
+    shown = setup >= swap_cycle + 1;
+    case (addr)
+      REG_IRQ_STATUS: begin
+        bits = '0;
+        bits[IRQ_IQC_SWAP] = shown &&
+            !(clear_setup != 0 && swap_cycle < clear_setup && setup >= clear_setup + 1);
+        bits[IRQ_IQC_SEQ] = out_of_order &&
+            setup >= swap_cycle + longint'(SeqOffset - SwapOffset) + 1;
+        return 32'(bits);
+      end
+      REG_IQC_SWAPS: return swaps_before + 32'(shown);
+      REG_IQC_STATUS: return shown ? 32'h0 : 32'h1;
+      default: return 32'hx;
+    endcase
+  endfunction
+
+  function automatic string register_name(input logic [11:0] addr);
+    case (addr)
+      REG_IRQ_STATUS: return "IRQ_STATUS";
+      REG_IQC_SWAPS:  return "IQC_SWAPS";
+      REG_IQC_STATUS: return "IQC_STATUS";
+      default:        return "?";
+    endcase
+  endfunction
+
+  task automatic swap_trial(input int unsigned number);
+    planned_transfer_t plan[$];
+    logic [31:0] values[$];
+    longint unsigned setups[$];
+    logic [31:0] swaps_before;
+    longint unsigned swap_cycle;
+    longint unsigned clear_setup;
+    int lead;
+    bit out_of_order;
+    string what;
+    swap_plan(number, plan);
+    out_of_order = number == SwapTrials - 1;
+    what = $sformatf("swap %0d, marker in order", number);
+    if (out_of_order) what = $sformatf("swap %0d, marker out of order", number);
+    env.reg_write(
+        REG_IRQ_ENABLE,
+        out_of_order ? 32'(1 << IRQ_IQC_SWAP | 1 << IRQ_IQC_SEQ) : 32'(1 << IRQ_IQC_SWAP));
+    env.reg_write(REG_IRQ_STATUS, 32'h3ff);
+    env.reg_read(REG_IQC_SWAPS, swaps_before);
+    env.reg_expect(REG_IQC_STATUS, 32'h1, 32'h0000_0003, {what, ", set pending before the marker"});
+    env.cycles(10);
+    env.check(!env.irq, {what, ": irq_o low before the marker"});
+
+    // The marker is queued at a falling edge and is on the ports in the
+    // next cycle t. Transfers start early enough for the first planned one.
+    lead = -(SwapOffset + plan[0].offset);
+    if (lead < 0) lead = 0;
+    marked_channel = '0;
+    marked_armed = 1'b1;
+    clear_setup = 0;
+    @(posedge env.clk);
+    fork
+      begin
+        env.cycles(lead);
+        @(negedge env.clk);
+        push_noise(0, 1'b1);
+      end
+      begin
+        int position;  // start of this cycle minus t
+        position = -(lead + 1);
+        foreach (plan[k]) begin
+          int setup;
+          logic [31:0] value;
+          logic error;
+          int unsigned waits;
+          setup = SwapOffset + plan[k].offset;
+          env.cycles(setup - position);
+          if (plan[k].clear) begin
+            env.u_apb.write(REG_IRQ_STATUS, 32'(1 << IRQ_IQC_SWAP), error, waits);
+            env.check(!error, {what, ": IRQ_STATUS write without PSLVERR"});
+            clear_setup = clear_setup_cycle;
+            setups.push_back(clear_setup_cycle);
+            values.push_back('0);
+          end else begin
+            env.reg_read(plan[k].addr, value);
+            setups.push_back(read_setup_cycle);
+            values.push_back(value);
+          end
+          position = setup + 2;
+        end
+      end
+    join
+    env.cycles(8);
+
+    // every transfer against the cycle of the swap
+    swap_cycle = marked_cycle + longint'(SwapOffset);
+    foreach (plan[k]) begin
+      longint signed offset;
+      string kind;
+      offset = longint'(setups[k]) - longint'(swap_cycle);
+      kind   = "read";
+      if (plan[k].clear) kind = "write";
+      env.check(offset == plan[k].offset, $sformatf(
+                "%s: %s %s set up in %s, planned %s",
+                what,
+                register_name(
+                    plan[k].addr
+                ),
+                kind,
+                cycle_name(
+                    offset
+                ),
+                cycle_name(
+                    plan[k].offset
+                )
+                ));
+      if (plan[k].clear) begin
+        tally(swap_outcomes, -int'(offset));
+      end else begin
+        logic [31:0] expected;
+        expected = swap_read_expected(plan[k].addr, setups[k], swap_cycle, clear_setup,
+                                      out_of_order, swaps_before);
+        env.check(values[k] == expected, $sformatf(
+                  "%s: %s set up in %s is %h, expected %h",
+                  what,
+                  register_name(
+                      plan[k].addr
+                  ),
+                  cycle_name(
+                      offset
+                  ),
+                  values[k],
+                  expected
+                  ));
+      end
+    end
+    check_irq_trace(swap_cycle, clear_setup, marked_cycle - 2,
+                    (clear_setup > swap_cycle ? clear_setup : swap_cycle) + 6, what);
+    env.reg_expect(REG_IQC_STATUS, 32'h0, 32'h0000_0003, {what, ", no set pending after the swap"});
+    env.reg_expect(REG_IQC_SWAPS, swaps_before + 1, 32'hffff_ffff, {what, ", counted once"});
+  endtask
+
+  task automatic swap_events();
+    int unsigned busy_reads;
+    int unsigned reads;
+    logic [31:0] status;
+    swap_outcomes.delete();
+    for (int unsigned number = 0; number < SwapTrials; number++) begin
+      if (number != 0) begin
+        // the rest of the window that the last marker began
+        for (int unsigned channel = 1; channel < HK_CHANNELS; channel++) push_noise(channel, 1'b0);
+        for (int unsigned frame = 1; frame < WindowFrames; frame++) begin
+          for (int unsigned channel = 0; channel < HK_CHANNELS; channel++)
+          push_noise(channel, 1'b0);
+        end
+        wait_solved(busy_reads, reads, status);
+        env.reg_expect(REG_IQC_WINDOWS, 32'(number + 1), 32'hffff_ffff, $sformatf(
+                       "set %0d solved", number + 1));
+      end
+      if (number == SwapTrials - 1) begin
+        // channel 5 where channel 0 is expected, so channel 0 is out of order next
+        push_noise(5, 1'b0);
+        env.cycles(10);
+      end
+      swap_trial(number);
+    end
+    env.check_race_offsets(swap_outcomes, "swaps one cycle before, in and after the setup cycle");
+    env.reg_expect(REG_IQC_SEQ_ERRORS, 32'h2, 32'hffff_ffff,
+                   "IQC_SEQ_ERRORS counts channel 5 and the marked channel 0");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -748,9 +1123,10 @@ module tb_top_registers;
     table_ends();
     right_after();
     busy_end();
-    sequence_race();
-    discard_race();
+    sequence_events();
+    discard_events();
     solver_busy();
+    swap_events();
     env.finish();
   endtask
 endmodule
