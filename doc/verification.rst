@@ -500,13 +500,24 @@ it is the number of records whose push found fewer than three free places.
    * - ``top_axi_order``
      - at production size, a subordinate that takes a record's address
        only after all its data and one that takes data only after the
-       address, each of AR, R, AW, W and B held for 3,000 cycles where the
+       address, into a four-record ring at 0xffffffc0 that wraps to address
+       0, each of AR, R, AW, W and B held for 3,000 cycles where the
        block waits on it, a reset with a record's data taken and its
        address held, a memory that answers one cycle after AR and WLAST,
        with and without random gaps, and the latency of 16 requests behind
        a full queue
        with every write response 64 cycles after its WLAST, the limit of
-       the specification's Latency bound, all records against the model
+       the specification's Latency bound, all records against the model.
+       In every cycle out of reset the bench checks that neither the
+       address nor the data of a record is offered before the write
+       response of the record before it, that a record's AWVALID and its
+       first WVALID rise in the same cycle, and that a W beat belongs to a
+       record whose address is offered or accepted. After the reset the
+       abandoned record must not be offered again. Burst shape, strobes,
+       WLAST, stable payloads and the ports in reset are checked by the
+       protocol checker of every top-level test, and each record's address
+       and both beats by the record monitor. The interface fixes BREADY
+       only in reset, so nothing more is checked of it
    * - ``top_table_reset``
      - at production size, both tables loaded with distinct words and a
        reset falling 30 ps before the edge that ends the first access cycle

@@ -3,10 +3,116 @@ module tb_top_axi_order;
   import hk_tb_pkg::*;
 
   localparam logic [31:0] RingBase = 32'h9000_0000;
+  localparam logic [31:0] WrapRingBase = 32'hffff_ffc0;
   localparam int unsigned Stall = 3_000;  // cycles a channel is held
   localparam int unsigned DrainLimit = 100_000;  // cycles for the records of a step
 
   int unsigned group[$];  // unflagged catalog requests that share one calibration
+
+  // ---------------------------------------------------------------------------
+  // WRITE CHANNEL RULES
+  // ---------------------------------------------------------------------------
+  // Checked in every cycle out of reset from the ports alone (interface, AXI4
+  // manager and Results). The writer has one record in flight, so neither
+  // the address nor the data of a record is offered before the write
+  // response of the one before it. It offers a record's address and data in
+  // the same cycle, and W beats only belong to a record whose address is
+  // offered or accepted. Counts start again at every reset.
+  bit watch_writes = 1'b0;
+  int unsigned aw_done;  // AW handshakes since reset
+  int unsigned w_done;  // W bursts ended by WLAST since reset
+  int unsigned b_done;  // B handshakes since reset
+  int unsigned w_beat;
+  bit aw_held;
+  bit w_held;
+  longint unsigned aw_offer[$];  // first AWVALID cycle of each record since reset
+  longint unsigned w_offer[$];  // first WVALID cycle of each record since reset
+  int unsigned records_paired;
+  int unsigned write_rule_failures = 0;
+  int unsigned rule_failures[4] = '{default: 0};
+  string rule_names[4] = '{
+      "address offered with a record in flight",
+      "data offered with a record in flight",
+      "data without its address",
+      "address and data not offered together"
+  };
+  longint unsigned write_cycles_checked = 0;
+  longint unsigned records_compared = 0;
+
+  function automatic void write_rule(input int unsigned rule, input bit ok, input string what);
+    if (ok) return;
+    write_rule_failures++;
+    rule_failures[rule]++;
+    if (rule_failures[rule] <= 3) env.check(1'b0, {rule_names[rule], ": ", what});
+  endfunction
+
+  function automatic void clear_write_counts();
+    aw_done = 0;
+    w_done  = 0;
+    b_done  = 0;
+    w_beat  = 0;
+    aw_held = 1'b0;
+    w_held  = 1'b0;
+    aw_offer.delete();
+    w_offer.delete();
+    records_paired = 0;
+  endfunction
+
+  initial clear_write_counts();
+
+  always @(posedge env.clk) begin
+    if (!watch_writes || env.in_reset) begin
+      clear_write_counts();
+    end else begin
+      write_cycles_checked++;
+
+      // first offers
+      if (env.awvalid && !aw_held) aw_offer.push_back(env.cycle);
+      if (env.wvalid && !w_held && w_beat == 0) w_offer.push_back(env.cycle);
+
+      // one record in flight
+      write_rule(0, !env.awvalid || aw_done == b_done, $sformatf(
+                 "AWVALID for record %0d with %0d write responses since reset", aw_done, b_done));
+      write_rule(1, !env.wvalid || w_done == b_done, $sformatf(
+                 "WVALID for record %0d with %0d write responses since reset", w_done, b_done));
+
+      // data only for an address given
+      write_rule(2, !env.wvalid || aw_done > w_done || (env.awvalid && aw_done == w_done),
+                 $sformatf(
+                 "W beat %0d of record %0d with %0d addresses accepted and AWVALID %0d",
+                 w_beat,
+                 w_done,
+                 aw_done,
+                 env.awvalid
+                 ));
+
+      // address and data offered together
+      while (records_paired < aw_offer.size() && records_paired < w_offer.size()) begin
+        write_rule(3, aw_offer[records_paired] == w_offer[records_paired], $sformatf(
+                   "record %0d since reset: first AWVALID in cycle %0d, first WVALID in cycle %0d",
+                   records_paired,
+                   aw_offer[records_paired],
+                   w_offer[records_paired]
+                   ));
+        records_paired++;
+        records_compared++;
+      end
+
+      // handshakes
+      aw_held = env.awvalid && !env.awready;
+      w_held  = env.wvalid && !env.wready;
+      if (env.awvalid && env.awready) aw_done++;
+      if (env.wvalid && env.wready) begin
+        if (env.wlast) begin
+          w_done++;
+          w_beat = 0;
+        end else begin
+          w_beat++;
+        end
+      end
+      if (env.bvalid && env.bready) b_done++;
+    end
+  end
 
   task automatic push_group(input int unsigned count);
     for (int unsigned j = 0; j < count; j++) begin
@@ -20,10 +126,13 @@ module tb_top_axi_order;
   // AXI4 lets a subordinate wait for the whole write data before it takes
   // the address, or for the address before it takes any data, and a
   // manager must wait for neither (interface, AXI4 manager: the write data
-  // of a record may be offered before its address is accepted).
+  // of a record may be offered before its address is accepted). The ring
+  // of four records at 0xffffffc0 wraps to address 0 and back to its base
+  // within the six records.
   task automatic write_orders();
     int unsigned first;
     env.fresh_block(9);
+    env.setup_ring(WrapRingBase, 2);
     env.select_cal(env.catalog[group[0]].cal);
     env.monitor_consume = 1'b1;
 
@@ -171,6 +280,11 @@ module tb_top_axi_order;
     env.check(
         env.u_mem.ar_log.size() == env.ar_base && env.u_mem.write_log.size() == env.write_base,
         "no read or write after the reset");
+    env.check(aw_offer.size() == 0 && w_offer.size() == 0, $sformatf(
+              "abandoned record not offered again: %0d AW and %0d W offers after the reset",
+              aw_offer.size(),
+              w_offer.size()
+              ));
     env.setup_ring(RingBase, 9);
     env.reg_write(REG_CTRL, 32'h1);
     env.select_cal(env.catalog[group[0]].cal);
@@ -257,11 +371,22 @@ module tb_top_axi_order;
   task automatic main();
     env.start_catalog(64);
     env.shared_cal_group_checked(group, 3);
+    watch_writes = 1'b1;
     write_orders();
     fast_memory();
     long_stalls();
     reset_address_pending();
     late_responses();
+    env.check(write_rule_failures == 0 && records_compared == env.seen_all.size() + 1, $sformatf(
+              "write channels: %0d cycles, %0d records offered (%0d answered, one abandoned by the reset), failures %0d, %0d, %0d, %0d",
+              write_cycles_checked,
+              records_compared,
+              env.seen_all.size(),
+              rule_failures[0],
+              rule_failures[1],
+              rule_failures[2],
+              rule_failures[3]
+              ));
     env.finish();
   endtask
 endmodule
