@@ -383,11 +383,24 @@ it is the number of records whose push found fewer than three free places.
        and the release with ring addresses modulo the ring size, then
        DECERR on a row beat and on a record, which must act as SLVERR does
    * - ``top_queue_race``
-     - at proof size, a push into the full queue and a ``STATUS`` read
-       swept cycle by cycle across the pop that a ``RING_RD`` write sets
-       off, in trials that repeat cycle for cycle from reset. A push must
-       be refused for a full queue exactly when the read in the same setup
-       cycle shows the queue full, and accepted once the row is read
+     - at proof size, pushes swept cycle by cycle across the pop that a
+       ``RING_RD`` write sets off, in trials that repeat cycle for cycle
+       from reset. The queue is full with an aligned address, with a
+       misaligned one and with ``QUEUE_EN`` cleared, and one below full
+       with two pushes four cycles apart, the first of which fills it.
+       The bench keeps its own queue count from the pushes the block
+       accepts and the pops it sees, each in the cycle before the first
+       ARVALID of a row, and judges every push of the test against the
+       count, ``QUEUE_EN`` and the staged address as they stood at the
+       start of its setup cycle: PSLVERR, no wait state, every cause in
+       ``PUSH_ERR``, the ``PUSH_ERR`` interrupt bit and the tag. Every
+       ``STATUS``, ``REQ_TAG``, ``PUSH_ERR`` and ``IRQ_STATUS`` read is
+       compared with the same state, ``STATUS`` in all its fields with
+       requests in flight counted from the pop to the write response.
+       Pushes set up one cycle before, in and one cycle after the pop must
+       be reached at both levels. ``PUSH_ERR`` bit 1 is not compared after
+       a push with no address staged, because the interface does not say
+       whether the kept ``REQ_ADDR`` counts as misaligned then
    * - ``top_shared``
      - at proof size, the ``iqc_reject`` stream while every distinct request
        of the directed script is pushed again and again, so the solver
