@@ -562,11 +562,20 @@ it is the number of records whose push found fewer than three free places.
        change at the cycle of the solve that ``irq_o`` gives, within 8,192
        cycles of the last sample
    * - ``top_rule_solved_clear``
-     - at proof size, one window of 2^14 frames per run, the first timing
-       the solve from ``irq_o``, then a write of one to ``IQC_SOLVED`` set
-       up from three cycles before to three after the solve. The bit must
-       stay set exactly when the set becomes pending in or after the setup
-       cycle of the write
+     - at proof size, the two windows of ``iqc_race_samples.txt`` from
+       reset, so that the second set overruns the first. Two probe runs
+       read ``IQC_STATUS`` back to back around both solves, one cycle apart,
+       and each solve's event cycle is the last one whose reads show bit 1
+       set, which ``irq_o`` must confirm in both runs. Then a write of one
+       to ``IQC_SOLVED`` and ``IQC_REJECT`` is set up from three cycles
+       before to three after the first set's event, and in the runs from
+       one cycle before to one after, so is a write of one to
+       ``IQC_SOLVED``, ``IQC_REJECT`` and ``IQC_OVERRUN`` against the
+       second set's event and a write of one to ``IQC_SWAP`` against the
+       cycle after the chirp-marked channel 0 sample that swaps the second
+       set in. Each bit must stay set exactly when its event is in or after
+       the setup cycle of the write, and ``irq_o`` must rise two cycles
+       after the event in every run
    * - ``top_rule_peak_ties``
      - at proof size, nine requests of ``host_ties`` whose denominators tie,
        each alone with its own steering table. A zero row, whose pivots all
