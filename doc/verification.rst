@@ -322,9 +322,17 @@ it is the number of records whose push found fewer than three free places.
        15 within a window and stays there while the window is solved at
        W = 14, a ``WLOG`` of 19 is refused with ``CORRECT_EN`` unchanged,
        and ``CORRECT_EN`` toggles with a set active, for four samples and
-       for ten frames. Every beat, both solved sets and seven register
-       checkpoints against the model, and the setup cycle of every write
-       against its sample
+       for ten frames. Three windows are solved and swapped in. At the
+       second swap ``CORRECT_EN`` is set, and at the third it is cleared, by
+       a write whose setup cycle is that of the chirp-marked channel 0
+       sample, with the previous set active, so the marked sample and every
+       later one must carry the new set's correction (or none) and the
+       sample in the cycle before it none (or the old set's). The generator stops unless
+       moving either write or either swap by one sample changes one of
+       those two beats, and the bench counts one write of each value set up
+       on a marked sample. Every beat, the three solved sets and nine
+       register checkpoints against the model, and the setup cycle of every
+       write against its sample
    * - ``top_sfu_share``
      - at production size, two windows of 2^14 frames solved and swapped
        in while the 32-entry queue is kept full with requests that share

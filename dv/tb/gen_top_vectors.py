@@ -34,9 +34,12 @@ verification document, section "Vector files".
   the cycle of the next ``D`` line and applies from that sample on. The
   writes set and clear ``ESTIMATE_EN`` on the first and last sample of a
   window and next to them, change ``WLOG`` within a window
-  and while it is solved, toggle ``CORRECT_EN`` with a set active, and try
-  a ``WLOG`` of 19. The generator checks that a window one frame earlier or
-  later gives another set.
+  and while it is solved, toggle ``CORRECT_EN`` with a set active, turn
+  ``CORRECT_EN`` on and then off in the cycle of a chirp-marked swap sample,
+  and try a ``WLOG`` of 19. The generator checks that a window one frame
+  earlier or later gives another set, and that the beats of each swap sample
+  and of the sample before it change if the write or the swap moves by one
+  sample.
 * ``iqc_share_in.txt``, ``iqc_share_out.txt``, ``iqc_share_regs.txt``: two
   windows of 2^14 frames back to back, each set swapped in at a chirp marker
   after the solver's bound, with no reset, for a run beside a full request
@@ -182,6 +185,44 @@ def _window_set(x_i, x_q, first, wlog):
     return reasons, coefs
 
 
+def _check_aimed_writes(model, x_i, x_q, sample_cycles, aimed, old_set):
+    """Each CORRECT_EN write set up on a swap sample must change that sample's beat.
+
+    The model's beat of the marked sample must be the new set's correction when the
+    write turns correction on and the raw sample when it turns it off, and the beat
+    of the sample in the cycle before it the raw sample or the old set's correction. Each of the
+    four must differ from what the other reading of the write or of the swap gives,
+    so a write or a swap applied one sample early or late changes a beat."""
+    beats = {beat.cycle: beat.tdata for beat in model.beats}
+    for (frame, chan), correct_on in aimed.items():
+        old = model.solved[old_set[frame]].coefs
+        new = model.solved[old_set[frame] + 1].coefs
+        before = (frame - 1, iqc.CHANNELS - 1)
+        if sample_cycles[before] + 1 != sample_cycles[(frame, chan)]:
+            raise RuntimeError("ctrl stream sample before frame %d is not in the cycle before"
+                               % frame)
+        cases = ((frame, chan), before)
+        for key in cases:
+            channel = key[1]
+            raw = iqc.pack_beat(int(x_i[channel, key[0]]), int(x_q[channel, key[0]]))
+            coef_old = old[channel] or iqc.IDENTITY
+            coef_new = (new[channel] or coef_old) if key == (frame, chan) else coef_old
+            corrected = iqc.pack_beat(*iqc.correct(coef_new, int(x_i[channel, key[0]]),
+                                                   int(x_q[channel, key[0]])))
+            other = iqc.pack_beat(*iqc.correct(coef_old, int(x_i[channel, key[0]]),
+                                               int(x_q[channel, key[0]])))
+            on_here = correct_on if key == (frame, chan) else not correct_on
+            wanted = corrected if on_here else raw
+            seen = beats.get(sample_cycles[key] + iqc.LATENCY)
+            if seen != wanted:
+                raise RuntimeError("ctrl stream beat of frame %d channel %d is %s, wanted %08x"
+                                   % (key[0], channel, "none" if seen is None
+                                      else "%08x" % seen, wanted))
+            if corrected == raw or (key == (frame, chan) and corrected == other):
+                raise RuntimeError("ctrl stream beat of frame %d channel %d does not tell the "
+                                   "write or the swap apart" % key)
+
+
 def ctrl_stream(seed=53, wlog=iqc.WLOG_MIN):
     """IQC_CTRL written while samples arrive, each write timed on one sample."""
     rng = np.random.default_rng(seed)
@@ -199,8 +240,11 @@ def ctrl_stream(seed=53, wlog=iqc.WLOG_MIN):
     end_c = start_c + window - 1        # estimation off on the last sample
     start_d = end_c + 2                 # estimation on at channel 3 of end_c + 1
     end_d = start_d + window - 1
-    swap_d = end_d + 1 + guard
-    total = swap_d + 200
+    swap_d = end_d + 1 + guard          # correction on at the marked sample, set A active
+    start_e = end_d + 1                 # estimation stays on, window E follows D
+    end_e = start_e + window - 1
+    swap_e = end_e + 1 + guard          # correction off at the marked sample, set D active
+    total = swap_e + 200
     x_i, x_q = gen_iqc.channel_samples(rng, gen_iqc.channel_plan(rng)[0], total)
     # frames whose samples tell a window start one frame off
     for frame in (start_a, end_c + 1):
@@ -224,20 +268,28 @@ def ctrl_stream(seed=53, wlog=iqc.WLOG_MIN):
         (blip_c + 10, 9): (True, True, wlog),
         (end_c, 15): (True, False, wlog),
         (end_c + 1, 3): (True, True, wlog),
+        (swap_d - 100, 5): (False, True, wlog),
+        (swap_d, 0): (True, True, wlog),
+        (swap_e, 0): (False, True, wlog),
+        (swap_e + 100, 5): (True, True, wlog),
     }
+    aimed = {(swap_d, 0): True, (swap_e, 0): False}   # CORRECT_EN written on a swap sample
+    sample_cycles = {}
     writer = gen_iqc.StreamWriter(rng)
     writer.idle(4, ready=1)
     writer.config(iqc.ctrl_word(False, False, wlog))
     writer.check()
     writer.idle(4, ready=1)
+    # the frame before each aimed write runs straight into its marked sample
     for frame in range(total):
-        chirp = frame in (swap_a, swap_d)
-        if chirp or frame == end_c + 40:
+        chirp = frame in (swap_a, swap_d, swap_e)
+        if frame in (swap_a, swap_d - 1, swap_e - 1, end_c + 40):
             writer.check()
             writer.idle(4, ready=1)
         for chan in range(iqc.CHANNELS):
             if (frame, chan) in writes:
                 timed_ctrl(writer, iqc.ctrl_word(*writes[(frame, chan)]))
+            sample_cycles[(frame, chan)] = writer.model.cycle
             writer.sample(chan, int(x_i[chan, frame]), int(x_q[chan, frame]),
                           1 if chirp and chan == 0 else 0)
         if chirp:
@@ -261,10 +313,14 @@ def ctrl_stream(seed=53, wlog=iqc.WLOG_MIN):
 
     model = writer.model
     solved = model.solved
-    if len(solved) != 2 or model.swaps != 2 or [s.wlog for s in solved] != [wlog, wlog]:
+    if len(solved) != 3 or model.swaps != 3 or [s.wlog for s in solved] != [wlog] * 3:
         raise RuntimeError("ctrl stream solved %d windows and swapped %d sets" % (
             len(solved), model.swaps))
-    for entry, first in zip(solved, (start_a, start_d)):
+    if [cycle for cycle, _ in model.swap_log] != [sample_cycles[(f, 0)]
+                                                  for f in (swap_a, swap_d, swap_e)]:
+        raise RuntimeError("ctrl stream swaps not on the marked samples")
+    _check_aimed_writes(model, x_i, x_q, sample_cycles, aimed, {swap_d: 0, swap_e: 1})
+    for entry, first in zip(solved, (start_a, start_d, start_e)):
         if (entry.reasons, entry.coefs) != _window_set(x_i, x_q, first, wlog):
             raise RuntimeError("ctrl stream window from frame %d solved otherwise" % first)
         if entry.mask == 0:
