@@ -370,7 +370,20 @@ it is the number of records whose push found fewer than three free places.
        reset, together with the first sample of ``iqc_race_samples.txt`` on
        channel 0. That window must give the model's set 0, its reject
        reasons while pending and its coefficients once a chirp marker swaps
-       it in
+       it in. ``IQC_STATUS`` is read back to back while it is solved, and
+       the window is then sent again from a reset and reset once more after
+       the first read set up at half the busy span that was seen, which
+       must show the solver busy and no set pending, with ``irq_o`` low
+       under every enable. After that reset ``IQC_STATUS``, ``IQC_CTRL``,
+       ``IRQ_STATUS``, ``IRQ_ENABLE``, both reject registers, the four
+       counters and the active coefficients of every channel must read
+       their reset values. The second race window follows at once, and
+       under every enable ``irq_o`` must stay low, and ``IRQ_STATUS``,
+       ``IQC_WINDOWS``, ``IQC_STATUS`` and ``IQC_REJECT0`` read zero past
+       the solver bound of the abandoned window, until the new set is
+       solved. That set must be the model's set 1 with ``IQC_SOLVED`` and
+       ``IQC_REJECT`` alone, one window counted, and a chirp-marked frame
+       and the next one must swap it in and be corrected with it
    * - ``top_irq_race``
      - at proof size, a write of one to ``DONE`` and ``WRITE_ERR`` timed so
        that a record's write response falls before, in and after its setup

@@ -156,14 +156,31 @@ module tb_top_reset;
   localparam logic [31:0] CtrlWord = 32'h0000_0e03;  // correct, estimate, WLOG 14
   localparam int unsigned SolveWait = 8_192 + 64;  // the model's solver guard and margin
 
+  localparam int BusyFrom = 5;  // cycles from the last sample to the busy bit (interface)
+  localparam int unsigned SolveLimit = 8_192;  // the specification's solver bound
+
   string iqc_dir = "build/vectors/model";
+
+  // setup cycles of the IQC_STATUS reads, and cycles with irq_o high while
+  // it is watched
+  longint unsigned status_setups[$];
+  bit irq_watch = 1'b0;
+  longint unsigned irq_high_cycles = 0;
+
+  always @(posedge env.clk) begin
+    if (env.psel && !env.penable && !env.pwrite &&
+        env.paddr[HK_APB_ADDR_W-1:2] == REG_IQC_STATUS[HK_APB_ADDR_W-1:2]) begin
+      status_setups.push_back(env.cycle);
+    end
+    if (irq_watch && env.irq) irq_high_cycles++;
+  end
 
   initial begin
     string dir;
     if ($value$plusargs("iqc_vectors=%s", dir)) iqc_dir = dir;
   end
 
-  task automatic window_after_reset();
+  task automatic window_after_reset(output int busy_offset);
     logic error;
     int unsigned waits;
     bit write_in_first_cycle;
@@ -173,6 +190,7 @@ module tb_top_reset;
               "race samples and sets loaded");
     env.check(env.race_channel[0] == 0, "the first race window starts on channel 0");
     env.wait_source_empty();
+    env.clear_race_marks();
     env.reset_assert();
     env.cycles(3);
     fork
@@ -211,8 +229,22 @@ module tb_top_reset;
               sample_in_first_cycle
               ));
 
-    env.wait_source_empty();
-    env.cycles(SolveWait);
+    // IQC_STATUS read back to back until the set is pending, which gives
+    // the last setup cycle seen with the solver busy
+    while (env.race_window_end[0] == 0) @(posedge env.clk);
+    status_setups.delete();
+    busy_offset = -1;
+    forever begin
+      logic [31:0] status;
+      longint unsigned setup;
+      env.reg_read(REG_IQC_STATUS, status);
+      setup = status_setups.pop_front();
+      if (status[1]) busy_offset = int'(setup - env.race_window_end[0]);
+      if (status[0] || env.cycle - env.race_window_end[0] > SolveLimit + 100) break;
+    end
+    env.check(busy_offset >= BusyFrom && busy_offset <= int'(SolveLimit), $sformatf(
+              "window from reset: IQC_STATUS last read busy in L+%0d", busy_offset));
+    while (env.cycle < env.race_window_end[0] + SolveWait) @(posedge env.clk);
     env.reg_expect(REG_IQC_CTRL, CtrlWord, 32'hffff_ffff, "IQC_CTRL as written after reset");
     env.reg_expect(REG_IQC_SEQ_ERRORS, 32'h0, 32'hffff_ffff,
                    "window from reset: no sequence error");
@@ -281,10 +313,212 @@ module tb_top_reset;
   endtask
 
   // ---------------------------------------------------------------------------
+  // A RESET WHILE A SET IS SOLVED
+  // ---------------------------------------------------------------------------
+  // Reset abandons every window in flight (specification, Reset), so a reset
+  // while IQC_STATUS bit 1 is set must leave nothing of that window. The
+  // first race window is sent again, IQC_STATUS is read back to back from
+  // its last sample, and rst_n falls after the first read set up at or past
+  // half the busy span that the run above measured, which must still show
+  // the solver busy and no set pending, with irq_o low under every enable.
+  // After the reset the corrector registers must read their reset values.
+  // The second race window then follows. irq_o, again under every enable,
+  // must stay low past the solver bound of the old window and until the new
+  // set is solved, which must be the model's set 1 with its own events
+  // only, and a chirp-marked frame must swap it in and be corrected with it.
+  localparam int unsigned AfterFrames = 2;  // frames corrected from the marker on
+
+  task automatic reset_in_solve(input int busy_offset);
+    int reset_offset;
+    logic [31:0] status;
+    longint unsigned old_end;
+    longint unsigned reset_cycle;
+    longint unsigned new_end;
+    longint unsigned irq_high_at_busy;
+    int unsigned busy_reads;
+    int unsigned wrong;
+    reset_offset = busy_offset / 2;
+    env.check(reset_offset >= BusyFrom, $sformatf(
+              "reset in the solve aimed at L+%0d, at or after the busy bit from L+%0d",
+              reset_offset,
+              BusyFrom
+              ));
+    env.wait_source_empty();
+    env.reset_block(4);
+    env.clear_race_marks();
+    env.reg_write(REG_IRQ_STATUS, 32'h3ff);
+    env.reg_write(REG_IRQ_ENABLE, 32'h3ff);
+    env.reg_write(REG_IQC_CTRL, CtrlWord);
+    env.push_race_samples(0, env.RaceWindowSamples);
+
+    // reads from the last sample until half the busy span
+    irq_high_cycles = 0;
+    irq_watch = 1'b1;
+    while (env.race_window_end[0] == 0) @(posedge env.clk);
+    old_end = env.race_window_end[0];
+    status_setups.delete();
+    forever begin
+      longint unsigned setup;
+      env.reg_read(REG_IQC_STATUS, status);
+      setup = status_setups.pop_front();
+      if (setup >= old_end + longint'(reset_offset)) begin
+        env.check(status[1:0] == 2'b10, $sformatf(
+                  "reset in the solve: IQC_STATUS read set up in L+%0d shows %b, solver busy and nothing pending",
+                  setup - old_end,
+                  status[1:0]
+                  ));
+        break;
+      end
+    end
+    env.reset_assert();
+    reset_cycle = env.cycle;
+    irq_watch = 1'b0;
+    env.check(irq_high_cycles == 0, $sformatf(
+              "reset in the solve: irq_o low under every enable from the last sample to the reset in L+%0d (%0d cycles high)",
+              reset_cycle - old_end,
+              irq_high_cycles
+              ));
+    env.cycles(3);
+    env.reset_release();
+    while (env.in_reset) @(posedge env.clk);
+
+    // reset values
+    env.reg_expect(REG_IQC_STATUS, 32'h0, 32'hffff_ffff, "after a reset in the solve: IQC_STATUS");
+    env.reg_expect(REG_IRQ_STATUS, 32'h0, 32'hffff_ffff, "after a reset in the solve: IRQ_STATUS");
+    env.reg_expect(REG_IRQ_ENABLE, 32'h0, 32'hffff_ffff, "after a reset in the solve: IRQ_ENABLE");
+    env.reg_expect(REG_IQC_CTRL, 32'h0000_0e00, 32'hffff_ffff,
+                   "after a reset in the solve: IQC_CTRL");
+    env.reg_expect(REG_IQC_REJECT0, 32'h0, 32'hffff_ffff, "after a reset in the solve: IQC_REJECT0");
+    env.reg_expect(REG_IQC_REJECT1, 32'h0, 32'hffff_ffff, "after a reset in the solve: IQC_REJECT1");
+    env.reg_expect(REG_IQC_DISCARDS, 32'h0, 32'hffff_ffff,
+                   "after a reset in the solve: IQC_DISCARDS");
+    env.reg_expect(REG_IQC_SEQ_ERRORS, 32'h0, 32'hffff_ffff,
+                   "after a reset in the solve: IQC_SEQ_ERRORS");
+    env.reg_expect(REG_IQC_WINDOWS, 32'h0, 32'hffff_ffff, "after a reset in the solve: IQC_WINDOWS");
+    env.reg_expect(REG_IQC_SWAPS, 32'h0, 32'hffff_ffff, "after a reset in the solve: IQC_SWAPS");
+    wrong = 0;
+    for (int unsigned channel = 0; channel < HK_CHANNELS; channel++) begin
+      logic [31:0] ciq, cqq, dc;
+      env.reg_write(REG_IQC_COEF_SEL, 32'(channel));
+      env.reg_read(REG_IQC_CIQ, ciq);
+      env.reg_read(REG_IQC_CQQ, cqq);
+      env.reg_read(REG_IQC_DC, dc);
+      if (ciq != 32'h0 || cqq != IQC_CQQ_RESET || dc != 32'h0) begin
+        wrong++;
+        env.note($sformatf(
+                 "after a reset in the solve: channel %0d IQC_CIQ %h IQC_CQQ %h IQC_DC %h",
+                 channel,
+                 ciq,
+                 cqq,
+                 dc
+                 ));
+      end
+    end
+    env.check(wrong == 0, $sformatf(
+              "after a reset in the solve: reset coefficients on %0d of %0d channels",
+              HK_CHANNELS - wrong,
+              HK_CHANNELS
+              ));
+
+    // the next full window, with the old solve's bound passed on the way
+    env.clear_race_marks();
+    env.reg_write(REG_IRQ_ENABLE, 32'h3ff);
+    env.reg_write(REG_IQC_CTRL, CtrlWord);
+    irq_high_cycles = 0;
+    irq_watch = 1'b1;
+    env.push_race_samples(env.RaceWindowSamples, env.RaceWindowSamples);
+    while (env.cycle < old_end + SolveLimit + 64) @(posedge env.clk);
+    env.check(env.race_window_end[0] == 0, "the old solve's bound passes before the new window ends");
+    env.reg_expect(REG_IRQ_STATUS, 32'h0, 32'hffff_ffff,
+                   "past the old window's solver bound: IRQ_STATUS");
+    env.reg_expect(REG_IQC_WINDOWS, 32'h0, 32'hffff_ffff,
+                   "past the old window's solver bound: IQC_WINDOWS");
+    env.reg_expect(REG_IQC_STATUS, 32'h0, 32'hffff_ffff,
+                   "past the old window's solver bound: IQC_STATUS");
+    env.reg_expect(REG_IQC_REJECT0, 32'h0, 32'hffff_ffff,
+                   "past the old window's solver bound: IQC_REJECT0");
+
+    // the new set solved
+    while (env.race_window_end[0] == 0) @(posedge env.clk);
+    new_end = env.race_window_end[0];
+    // irq_o rises two cycles after the solve, so it is still low when a read
+    // that shows the solver busy completes
+    irq_high_at_busy = 0;
+    busy_reads = 0;
+    forever begin
+      env.reg_read(REG_IQC_STATUS, status);
+      if (status[1]) begin
+        busy_reads++;
+        irq_high_at_busy = irq_high_cycles;
+      end
+      if (status[0] || env.cycle - new_end > SolveLimit + 100) break;
+    end
+    irq_watch = 1'b0;
+    env.check(status[1:0] == 2'b01 && env.cycle - new_end <= SolveLimit + 100, $sformatf(
+              "next window: set pending %0d cycles after its last sample", env.cycle - new_end));
+    env.check(busy_reads != 0 && irq_high_at_busy == 0, $sformatf(
+              "irq_o low under every enable from the reset values to the last of %0d reads with the new window's solver busy (%0d cycles high)",
+              busy_reads,
+              irq_high_at_busy
+              ));
+    env.reg_expect(REG_IQC_WINDOWS, 32'h1, 32'hffff_ffff, "next window: one set solved");
+    env.reg_expect(REG_IRQ_STATUS, 32'((1 << IRQ_IQC_SOLVED) | (1 << IRQ_IQC_REJECT)), 32'hffff_ffff,
+                   "next window: IQC_SOLVED and IQC_REJECT only");
+    env.reg_expect(REG_IQC_REJECT0, env.race_reject_word(1, 0), 32'hffff_ffff,
+                   "next window: IQC_REJECT0 of the model's set 1");
+    env.reg_expect(REG_IQC_REJECT1, env.race_reject_word(1, 1), 32'hffff_ffff,
+                   "next window: IQC_REJECT1 of the model's set 1");
+
+    // a chirp-marked frame and the next one, corrected with the new set
+    for (int unsigned k = env.RaceWindowSamples; k < env.RaceWindowSamples + AfterFrames * HK_CHANNELS;
+         k++) begin
+      logic [ 3:0] channel;
+      logic [31:0] beat;
+      channel = env.race_channel[k];
+      beat = env.corrected_beat(
+          env.race_set_ciq(
+              1, channel
+          ),
+          env.race_set_cqq(
+              1, channel
+          ),
+          env.race_set_dc(
+              1, channel
+          ),
+          env.race_i[k],
+          env.race_q[k]
+      );
+      env.u_adc.push_sample(channel, env.race_i[k], env.race_q[k], k == env.RaceWindowSamples, beat);
+    end
+    env.wait_source_empty();
+    env.cycles(10);
+    env.reg_expect(REG_IQC_SWAPS, 32'h1, 32'hffff_ffff, "next window: one swap");
+    env.reg_expect(REG_IQC_STATUS, 32'h0, 32'h0000_0003, "next window: nothing pending");
+    wrong = 0;
+    for (int unsigned channel = 0; channel < HK_CHANNELS; channel++) begin
+      logic [31:0] ciq, cqq, dc;
+      env.reg_write(REG_IQC_COEF_SEL, 32'(channel));
+      env.reg_read(REG_IQC_CIQ, ciq);
+      env.reg_read(REG_IQC_CQQ, cqq);
+      env.reg_read(REG_IQC_DC, dc);
+      if (ciq != env.race_set_ciq(1, channel) || cqq != env.race_set_cqq(1, channel) ||
+          dc != env.race_set_dc(1, channel)) begin
+        wrong++;
+      end
+    end
+    env.check(wrong == 0, $sformatf(
+              "next window: active coefficients of set 1 on %0d of %0d channels",
+              HK_CHANNELS - wrong,
+              HK_CHANNELS
+              ));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
   task automatic main();
     int unsigned matched_before;
+    int busy_offset;
     env.start_catalog(64);
     env.shared_cal_group_checked(group, 3);
     matched_before = env.records_matched;
@@ -297,7 +531,8 @@ module tb_top_reset;
               env.records_matched - matched_before,
               2 * Points
               ));
-    window_after_reset();
+    window_after_reset(busy_offset);
+    reset_in_solve(busy_offset);
     env.finish();
   endtask
 endmodule
