@@ -322,9 +322,17 @@ it is the number of records whose push found fewer than three free places.
        15 within a window and stays there while the window is solved at
        W = 14, a ``WLOG`` of 19 is refused with ``CORRECT_EN`` unchanged,
        and ``CORRECT_EN`` toggles with a set active, for four samples and
-       for ten frames. Every beat, both solved sets and seven register
-       checkpoints against the model, and the setup cycle of every write
-       against its sample
+       for ten frames. Three windows are solved and swapped in. At the
+       second swap ``CORRECT_EN`` is set, and at the third it is cleared, by
+       a write whose setup cycle is that of the chirp-marked channel 0
+       sample, with the previous set active, so the marked sample and every
+       later one must carry the new set's correction (or none) and the
+       sample in the cycle before it none (or the old set's). The generator stops unless
+       moving either write or either swap by one sample changes one of
+       those two beats, and the bench counts one write of each value set up
+       on a marked sample. Every beat, the three solved sets and nine
+       register checkpoints against the model, and the setup cycle of every
+       write against its sample
    * - ``top_sfu_share``
      - at production size, two windows of 2^14 frames solved and swapped
        in while the 32-entry queue is kept full with requests that share
@@ -362,7 +370,20 @@ it is the number of records whose push found fewer than three free places.
        reset, together with the first sample of ``iqc_race_samples.txt`` on
        channel 0. That window must give the model's set 0, its reject
        reasons while pending and its coefficients once a chirp marker swaps
-       it in
+       it in. ``IQC_STATUS`` is read back to back while it is solved, and
+       the window is then sent again from a reset and reset once more after
+       the first read set up at half the busy span that was seen, which
+       must show the solver busy and no set pending, with ``irq_o`` low
+       under every enable. After that reset ``IQC_STATUS``, ``IQC_CTRL``,
+       ``IRQ_STATUS``, ``IRQ_ENABLE``, both reject registers, the four
+       counters and the active coefficients of every channel must read
+       their reset values. The second race window follows at once, and
+       under every enable ``irq_o`` must stay low, and ``IRQ_STATUS``,
+       ``IQC_WINDOWS``, ``IQC_STATUS`` and ``IQC_REJECT0`` read zero past
+       the solver bound of the abandoned window, until the new set is
+       solved. That set must be the model's set 1 with ``IQC_SOLVED`` and
+       ``IQC_REJECT`` alone, one window counted, and a chirp-marked frame
+       and the next one must swap it in and be corrected with it
    * - ``top_irq_race``
      - at proof size, a write of one to ``DONE`` and ``WRITE_ERR`` timed so
        that a record's write response falls before, in and after its setup
@@ -608,11 +629,20 @@ it is the number of records whose push found fewer than three free places.
        reasons from E+1, and ``irq_o``, with only ``IQC_SOLVED`` enabled,
        must rise in E+2 in every run
    * - ``top_rule_solved_clear``
-     - at proof size, one window of 2^14 frames per run, the first timing
-       the solve from ``irq_o``, then a write of one to ``IQC_SOLVED`` set
-       up from three cycles before to three after the solve. The bit must
-       stay set exactly when the set becomes pending in or after the setup
-       cycle of the write
+     - at proof size, the two windows of ``iqc_race_samples.txt`` from
+       reset, so that the second set overruns the first. Two probe runs
+       read ``IQC_STATUS`` back to back around both solves, one cycle apart,
+       and each solve's event cycle is the last one whose reads show bit 1
+       set, which ``irq_o`` must confirm in both runs. Then a write of one
+       to ``IQC_SOLVED`` and ``IQC_REJECT`` is set up from three cycles
+       before to three after the first set's event, and in the runs from
+       one cycle before to one after, so is a write of one to
+       ``IQC_SOLVED``, ``IQC_REJECT`` and ``IQC_OVERRUN`` against the
+       second set's event and a write of one to ``IQC_SWAP`` against the
+       cycle after the chirp-marked channel 0 sample that swaps the second
+       set in. Each bit must stay set exactly when its event is in or after
+       the setup cycle of the write, and ``irq_o`` must rise two cycles
+       after the event in every run
    * - ``top_rule_peak_ties``
      - at proof size, nine requests of ``host_ties`` whose denominators tie,
        each alone with its own steering table. A zero row, whose pivots all
