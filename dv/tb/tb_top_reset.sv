@@ -143,6 +143,46 @@ module tb_top_reset;
   endtask
 
   // ---------------------------------------------------------------------------
+  // CORRECTED FRAMES AND ACTIVE SETS
+  // ---------------------------------------------------------------------------
+  // Race samples from first on, chirp-marked at first, each expected
+  // corrected with the model's set
+  task automatic push_marked_frames(input int unsigned set, input int unsigned first,
+                                    input int unsigned frames);
+    for (int unsigned k = first; k < first + frames * HK_CHANNELS; k++) begin
+      logic [ 3:0] channel;
+      logic [31:0] beat;
+      channel = env.race_channel[k];
+      beat = env.corrected_beat(env.race_set_ciq(set, channel), env.race_set_cqq(set, channel),
+                                env.race_set_dc(set, channel), env.race_i[k], env.race_q[k]);
+      env.u_adc.push_sample(channel, env.race_i[k], env.race_q[k], k == first, beat);
+    end
+  endtask
+
+  task automatic expect_active_set(input int unsigned set, input string what);
+    int unsigned wrong;
+    wrong = 0;
+    for (int unsigned channel = 0; channel < HK_CHANNELS; channel++) begin
+      logic [31:0] ciq, cqq, dc;
+      logic [31:0] want_ciq, want_cqq, want_dc;
+      want_ciq = env.race_set_ciq(set, channel);
+      want_cqq = env.race_set_cqq(set, channel);
+      want_dc  = env.race_set_dc(set, channel);
+      env.reg_write(REG_IQC_COEF_SEL, 32'(channel));
+      env.reg_read(REG_IQC_CIQ, ciq);
+      env.reg_read(REG_IQC_CQQ, cqq);
+      env.reg_read(REG_IQC_DC, dc);
+      if (ciq != want_ciq || cqq != want_cqq || dc != want_dc) begin
+        wrong++;
+        env.note($sformatf("channel %0d: IQC_CIQ %h IQC_CQQ %h IQC_DC %h, set %0d gives %h %h %h",
+                           channel, ciq, cqq, dc, set, want_ciq, want_cqq, want_dc));
+      end
+    end
+    env.check(wrong == 0, $sformatf("%s: active coefficients of set %0d on %0d of %0d channels",
+                                    what, set, HK_CHANNELS - wrong, HK_CHANNELS));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // A WINDOW FROM THE FIRST CYCLE OUT OF RESET
   // ---------------------------------------------------------------------------
   // An IQC_CTRL write applies from the sample on the ADC ports in its setup
@@ -185,7 +225,6 @@ module tb_top_reset;
     int unsigned waits;
     bit write_in_first_cycle;
     bit sample_in_first_cycle;
-    int unsigned wrong;
     env.check(env.load_race_samples(iqc_dir) && env.load_race_sets(iqc_dir),
               "race samples and sets loaded");
     env.check(env.race_channel[0] == 0, "the first race window starts on channel 0");
@@ -257,59 +296,12 @@ module tb_top_reset;
                    "window from reset: IQC_REJECT1 of the model's set 0");
 
     // a chirp-marked frame swaps the set in, and its own samples use it
-    for (int unsigned k = 0; k < HK_CHANNELS; k++) begin
-      logic [ 3:0] channel;
-      logic [31:0] beat;
-      channel = env.race_channel[k];
-      beat = env.corrected_beat(
-          env.race_set_ciq(
-              0, channel
-          ),
-          env.race_set_cqq(
-              0, channel
-          ),
-          env.race_set_dc(
-              0, channel
-          ),
-          env.race_i[k],
-          env.race_q[k]
-      );
-      env.u_adc.push_sample(channel, env.race_i[k], env.race_q[k], k == 0, beat);
-    end
+    push_marked_frames(0, 0, 1);
     env.wait_source_empty();
     env.cycles(10);
     env.reg_expect(REG_IQC_SWAPS, 32'h1, 32'hffff_ffff, "window from reset: one swap");
     env.reg_expect(REG_IQC_STATUS, 32'h0, 32'h0000_0001, "window from reset: nothing pending");
-    wrong = 0;
-    for (int unsigned channel = 0; channel < HK_CHANNELS; channel++) begin
-      logic [31:0] ciq, cqq, dc;
-      logic [31:0] want_ciq, want_cqq, want_dc;
-      want_ciq = env.race_set_ciq(0, channel);
-      want_cqq = env.race_set_cqq(0, channel);
-      want_dc  = env.race_set_dc(0, channel);
-      env.reg_write(REG_IQC_COEF_SEL, 32'(channel));
-      env.reg_read(REG_IQC_CIQ, ciq);
-      env.reg_read(REG_IQC_CQQ, cqq);
-      env.reg_read(REG_IQC_DC, dc);
-      if (ciq != want_ciq || cqq != want_cqq || dc != want_dc) begin
-        wrong++;
-        env.note($sformatf(
-                 "channel %0d: IQC_CIQ %h IQC_CQQ %h IQC_DC %h, set 0 gives %h %h %h",
-                 channel,
-                 ciq,
-                 cqq,
-                 dc,
-                 want_ciq,
-                 want_cqq,
-                 want_dc
-                 ));
-      end
-    end
-    env.check(wrong == 0, $sformatf(
-              "window from reset: active coefficients of set 0 on %0d of %0d channels",
-              HK_CHANNELS - wrong,
-              HK_CHANNELS
-              ));
+    expect_active_set(0, "window from reset");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -470,47 +462,12 @@ module tb_top_reset;
                    "next window: IQC_REJECT1 of the model's set 1");
 
     // a chirp-marked frame and the next one, corrected with the new set
-    for (int unsigned k = env.RaceWindowSamples; k < env.RaceWindowSamples + AfterFrames * HK_CHANNELS;
-         k++) begin
-      logic [ 3:0] channel;
-      logic [31:0] beat;
-      channel = env.race_channel[k];
-      beat = env.corrected_beat(
-          env.race_set_ciq(
-              1, channel
-          ),
-          env.race_set_cqq(
-              1, channel
-          ),
-          env.race_set_dc(
-              1, channel
-          ),
-          env.race_i[k],
-          env.race_q[k]
-      );
-      env.u_adc.push_sample(channel, env.race_i[k], env.race_q[k], k == env.RaceWindowSamples, beat);
-    end
+    push_marked_frames(1, env.RaceWindowSamples, AfterFrames);
     env.wait_source_empty();
     env.cycles(10);
     env.reg_expect(REG_IQC_SWAPS, 32'h1, 32'hffff_ffff, "next window: one swap");
     env.reg_expect(REG_IQC_STATUS, 32'h0, 32'h0000_0003, "next window: nothing pending");
-    wrong = 0;
-    for (int unsigned channel = 0; channel < HK_CHANNELS; channel++) begin
-      logic [31:0] ciq, cqq, dc;
-      env.reg_write(REG_IQC_COEF_SEL, 32'(channel));
-      env.reg_read(REG_IQC_CIQ, ciq);
-      env.reg_read(REG_IQC_CQQ, cqq);
-      env.reg_read(REG_IQC_DC, dc);
-      if (ciq != env.race_set_ciq(1, channel) || cqq != env.race_set_cqq(1, channel) ||
-          dc != env.race_set_dc(1, channel)) begin
-        wrong++;
-      end
-    end
-    env.check(wrong == 0, $sformatf(
-              "next window: active coefficients of set 1 on %0d of %0d channels",
-              HK_CHANNELS - wrong,
-              HK_CHANNELS
-              ));
+    expect_active_set(1, "next window");
   endtask
 
   // ---------------------------------------------------------------------------
