@@ -119,7 +119,7 @@ targets.
 | setup slack at 2,500 ps, slow corner, full design at production size | 0 ps or more | 363.5 ps after pre-placement buffering, 588.7 ps before it, 0 of 74,303 endpoints failing, 648,157 cells | a1c3c85 | `make synth` |
 | netlists in Icarus from unknown state, records, stream beats and registers against the model | all | `two_stream`, `proof_requests`, `ctl_unit`, `production`, `spec_macros` and `regfile_macros` pass with no error (two-channel corrector stream through its first swap and 64 frames, 41,123 checks; `production` on the `make synth` netlist, a reset and a register read, 4 checks). `rtl_stream`, the 16-channel stream on the RTL in Verilator from five initial states, passes at d4eb729. `proof_stream` (16 channels) not run to the end (see Known issues) | a1c3c85, `ctl_unit` e1db7b6, `rtl_stream` d4eb729 | `make gates` |
 | control outputs known from the first clock edge in reset, at gate level | known | known on every edge of the six runs above | a1c3c85, `ctl_unit` e1db7b6 | `make gates` |
-| layouts routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | every design | not met: 5 of 10 designs laid out at the present flow configuration, all five met (`hk_spec` BC hold 8.8 ps, `hk_chol_subst` 4.5 ps, `hk_snap` routed with 0 violations); the other five not yet laid out at it, see Layout per unit | 9881f2b | `make pnr` |
+| layouts routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | every design | not met: 8 of 10 designs laid out at the present flow configuration, all 8 met (`hk_spec` BC hold 8.8 ps, `hk_chol_subst` 4.5 ps, `hk_snap` routed with 0 violations); `hk_cov` and `hk_cfma` not yet laid out at it, see Layout per unit | 9881f2b | `make pnr` |
 | time of `make lint elab test`, clean clone, 8 cores | 10 minutes | `make test` with the vectors 12.9 minutes (776 s) for the 42 tests of the list at 36e7d7c, with one unit layout on 3 of the cores alongside, lint and elaboration not timed alone. The list holds 62 tests, and `make test` alone has not been timed on them | 36e7d7c | `make test` |
 | time of the whole CI command, clean clone, 8 cores | 30 minutes | not met: 34.1 minutes (2,043 s) on the CI machine at d9ed2c6 (62 tests, its core count not given); 22.9 minutes (1,373 s) with `CORES=8`, alone, at a1c3c85 (50 tests) | d9ed2c6, a1c3c85 | `.ci/run` (`make lint elab test coverage formal mutants`) |
 
@@ -148,7 +148,7 @@ Layout, gives the flow and the reason for each size.
 | `hk_iqc` | 2 of 16 channels | 21,097 | 19.4 ps | 70.2 ps | 215.0 ps | 12.5 ps | 1,075.4 ps, 14.3 ps | 0 | 9881f2b | yes |
 | `hk_cfma` | 1 of 8 lanes | 30,065 | 284.9 ps | 64.6 ps | 919.7 ps | 7.3 ps | 1,297.9 ps, 14.5 ps | 0 | 37f5cb9 | no, configuration changed at 9881f2b |
 | `hk_cov` | 8-element subarray | 36,135 | 38.4 ps | 38.8 ps | 217.8 ps | 4.4 ps | 793.9 ps, 15.1 ps | 0 | 1b2eb51 | no, configuration changed at 9881f2b |
-| `hk_chol_factor` | 8-element subarray | 34,378 | 85.7 ps | 59.4 ps | 810.0 ps | 7.2 ps | 850.4 ps, 17.7 ps | 0 | b1a9a5b | no, configuration changed at 9881f2b |
+| `hk_chol_factor` | 8-element subarray | 34,378 | 74.9 ps | 67.0 ps | 805.5 ps | 9.3 ps | 849.1 ps, 17.3 ps | 0 | 9881f2b | yes |
 | `hk_chol_subst` | 4 of 8 chain slices, 64 angles | 33,224 | 723.5 ps | 57.8 ps | 1,114.3 ps | 4.5 ps | 915.5 ps, 15.2 ps | 0 | 9881f2b | yes |
 | `hk_chol` | proof size | 26,431 | 291.5 ps | 58.3 ps | 919.6 ps | 10.8 ps | 873.3 ps, 27.1 ps | 0 | 9881f2b | yes |
 
@@ -157,7 +157,7 @@ Layout, gives the flow and the reason for each size.
 Each line is a check that is not met or not built, with its reason. Times
 and memory are of our 8-core, 23 GB build machine.
 
-- `make pnr` is not met, because `hk_sfu`, `hk_cfma`, `hk_cov`, `hk_chol_factor` and `hk_chol` have no layout at the present flow configuration (9881f2b). That configuration repeats the hold repair after global routing at 20 ps for every unit and places `hk_snap` at a density of 0.45 with cell padding (implementation document, Placement density and Hold repair and clock tree), so every row before it is no longer present. The layouts at 9881f2b took longer than planned with several running at once, the run of `hk_chol` was ended by the out-of-memory handler in detailed routing beside three other layouts, those of `hk_sfu`, `hk_cfma` and `hk_cov` were stopped before they finished and `hk_chol_factor` was not started, so these designs are still to be laid out at 9881f2b. Their rows above are of the earlier configuration, in which each met every check.
+- `make pnr` is not met, because `hk_cov` and `hk_cfma` have no complete layout at the present flow configuration (9881f2b). That configuration repeats the hold repair after global routing at 20 ps for every unit and places `hk_snap` at a density of 0.45 with cell padding (implementation document, Placement density and Hold repair and clock tree), so every row before it is no longer present. The layouts of `hk_cov` and `hk_cfma` at 9881f2b were stopped in detailed routing before they finished, because two layouts and the tests did not fit the machine's memory together, so their rows above are of the earlier configuration, in which each met every check.
 - Three rows of the mutant table (9, 11, 14) change a line whose text stands more than once in its file, so an edit above the line moves the fault to another place unless the row's line number is followed, because the table keeps only the line number and the text of each row.
 - Mutant row 8 is caught by the assertion `SteerReadIsStep` and not by a change of the outputs of `hk_chol_subst`, because the step decode that it changes (`first`) is read by that assertion alone, while the steering read enable is a flop loaded from the decode of the next step (`first_d`).
 - Corrected output after a coefficient swap is shown at gate level on two channels (`two_stream`) and not on 16, because the 16-channel stream `proof_stream` needs about 12 hours in Icarus beside two layouts (`make gates`, 27 minutes for its first 10,000 of 275,133 cycles), an estimated 8 to 9 hours alone, and no run has finished.
