@@ -157,7 +157,7 @@ Layout, gives the flow and the reason for each size.
 Each line is a check that is not met or not built, with its reason. Times
 and memory are of our 8-core, 23 GB build machine.
 
-- `make pnr` is not met, because `hk_cov` and `hk_cfma` have no complete layout at the present flow configuration (9881f2b). That configuration repeats the hold repair after global routing at 20 ps for every unit and places `hk_snap` at a density of 0.45 with cell padding (implementation document, Placement density and Hold repair and clock tree), so every row before it is no longer present. The layouts of `hk_cov` and `hk_cfma` at 9881f2b were stopped in detailed routing before they finished, because two layouts and the tests did not fit the machine's memory together, so their rows above are of the earlier configuration, in which each met every check.
+- `make pnr` is not met, because `hk_cov` and `hk_cfma` have no complete layout at the present flow configuration (9881f2b). That configuration repeats the hold repair after global routing at 20 ps for every unit and places `hk_snap` at a density of 0.45 with cell padding (implementation document, Placement density and Hold repair and clock tree), so every row before it is no longer present. The layouts of `hk_cov` and `hk_cfma` at 9881f2b were stopped in detailed routing before they finished, after each had been paused for lack of memory beside another layout and a run of the tests, so their rows above are of the earlier configuration, in which each met every check.
 - Three rows of the mutant table (9, 11, 14) change a line whose text stands more than once in its file, so an edit above the line moves the fault to another place unless the row's line number is followed, because the table keeps only the line number and the text of each row.
 - Mutant row 8 is caught by the assertion `SteerReadIsStep` and not by a change of the outputs of `hk_chol_subst`, because the step decode that it changes (`first`) is read by that assertion alone, while the steering read enable is a flop loaded from the decode of the next step (`first_d`).
 - Corrected output after a coefficient swap is shown at gate level on two channels (`two_stream`) and not on 16, because the 16-channel stream `proof_stream` needs about 12 hours in Icarus beside two layouts (`make gates`, 27 minutes for its first 10,000 of 275,133 cycles), an estimated 8 to 9 hours alone, and no run has finished.
