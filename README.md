@@ -181,6 +181,6 @@ and memory are of our 8-core, 23 GB build machine.
 - The whole CI command takes longer than its half-hour aim (34.1 minutes at d9ed2c6 on the CI machine), because `make formal`, whose cover task `top_order_deep_cover` runs to its 900 s limit, starts only after `make test`, whose longest path (the production-size build and `iqc_top_w18`) takes about 13 minutes. Running the proofs beside the tests would save an estimated 14 minutes (not measured), but would run up to twice `CORES` processes at once and could push the longer proofs (`chol_timing_cover`, 480 s alone) past their 900 s limit on a loaded machine, so the targets still run one after another. A run of the CI command beside two layouts on our build machine (at 5697f3e, `CORES=4`) passed lint, elaboration, the 62 tests and coverage, and failed `make formal`, because `chol_timing_cover` and `spec_timing_deep_cover` stopped at the 900 s limit and `top_order_deep_cover` did not reach `CoverLastDenominator` in it, and it stopped before `make mutants`, so the proofs need a machine without other load.
 - `make lint elab test` takes longer than its ten-minute aim, because `iqc_top_w18` alone runs for about ten minutes and its 2^18-frame window cannot be split, and `top_ring_counters` runs for about nine minutes, since no register presets the record count and all 65,552 requests of its 2^16 crossing run at the proof size.
 - Fewer comments of `rtl/` than the three quarters that the house style asks for are bare labels, because the rest explain hazards, schedules and timing choices.
-- The leading-zero count is written in nine places (`hk_cfma_lzc`, loops in `hk_cov_fadd`, `hk_cov_fmul`, `hk_cov_fb`, `hk_chol_factor`, `hk_spec` and the binary16 conversion of `hk_pkg`, a tree in `hk_snap_cal`, a function in `hk_sfu_recip`) and binary16 class tests are repeated outside `hk_pkg`, because sharing them changes units whose layout runs are of the present RTL (for `hk_snap`, runs that did not complete and its trial).
-- Some names in `rtl/` break the house style (a local enum and two local packed structs in `hk_chol_factor` and `hk_snap_cal`, three local packed structs of checker code in `hk_chol` (`ghost_issue_t`) and `hk_chol_chains` (`ghost_tag_t`, `ghost_entry_t`), `exp_t` declared again in four files, flops named as ports without `_q` in `hk_cfma_real` and `hk_fp_round`, the abbreviation `cnt_q`, register fields and widths written as bare literals in `hk_ctl_regs` and `hk_ctl_writer` (the `WLOG`, `lambda` and `RING_LOG` fields, read-back concatenations, 16-bit record counts), the `IRQ_STATUS`, `IRQ_ENABLE` and `PUSH_ERR` bit positions as local parameters instead of packed structs of the package, `RESP_OKAY` and `BURST_INCR` declared again in `hk_ctl_writer` and `hk_snap_reader`, and the local type `record_beats_t`), because renaming them changes units whose layout runs are of the present RTL (for `hk_snap`, runs that did not complete and its trial).
+- The leading-zero count is written in nine places (`hk_cfma_lzc`, loops in `hk_cov_fadd`, `hk_cov_fmul`, `hk_cov_fb`, `hk_chol_factor`, `hk_spec` and the binary16 conversion of `hk_pkg`, a tree in `hk_snap_cal`, a function in `hk_sfu_recip`) and binary16 class tests are repeated outside `hk_pkg`, because sharing them changes units whose layout runs are of the present RTL.
+- Some names in `rtl/` break the house style (a local enum and two local packed structs in `hk_chol_factor` and `hk_snap_cal`, three local packed structs of checker code in `hk_chol` (`ghost_issue_t`) and `hk_chol_chains` (`ghost_tag_t`, `ghost_entry_t`), `exp_t` declared again in four files, flops named as ports without `_q` in `hk_cfma_real` and `hk_fp_round`, the abbreviation `cnt_q`, register fields and widths written as bare literals in `hk_ctl_regs` and `hk_ctl_writer` (the `WLOG`, `lambda` and `RING_LOG` fields, read-back concatenations, 16-bit record counts), the `IRQ_STATUS`, `IRQ_ENABLE` and `PUSH_ERR` bit positions as local parameters instead of packed structs of the package, `RESP_OKAY` and `BURST_INCR` declared again in `hk_ctl_writer` and `hk_snap_reader`, and the local type `record_beats_t`), because renaming them changes units whose layout runs are of the present RTL.
 - No assertion bounds the corrector solver to its 8,192-cycle guard, and `hk_iqc_moments` does not assert that it starts a solve only while the solver is idle (the solver asserts it), because adding them changes units whose layout rows are of the present RTL.
