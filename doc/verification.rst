@@ -137,11 +137,13 @@ finite spectrum.
 Image rejection
 ---------------
 
-Channel 0 carries the reference document's case (amplitude ratio 1.528, 30
-degrees). Channels 1 to 15 sweep the phase error from -35 to +35 degrees in
-5-degree steps at the same ratio. Each channel sees four bin-centred complex
-tones of amplitude 2,600 with white noise at 20 dB total SNR, random DC
-offsets up to 300 and 16-bit quantization. The coefficients are solved
+Channel 0 carries the case that "Quadrature imbalance compensation
+algorithm based on statistical properties of signals in CO-QPSK system"
+(Chinese Optics Letters, 2012) simulates first, an amplitude ratio of 1.528
+with 30 degrees of phase error. Channels 1 to 15 sweep the phase error from
+-35 to +35 degrees in 5-degree steps at the same ratio. Each channel sees
+four bin-centred complex tones of amplitude 2,600 with white noise at 20 dB
+total SNR, random DC offsets up to 300 and 16-bit quantization. The coefficients are solved
 bit-exactly on one window of 2^16 samples and applied to the next. The worst
 tone-to-image ratio after correction is 54.3 dB over all channels (about 9
 dB before), against the 45 dB target. At 2^14 samples it is 48.8 dB.
