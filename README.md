@@ -173,7 +173,7 @@ and memory are of our 8-core, 23 GB build machine.
 - That a lane result depends only on its own operation is shown by simulation and not proved, because a bounded comparison of two lanes did not finish in ten minutes.
 - Below a diagonal loading of about 0.0005 the request of a single noiseless tone overflows the clamped binary16 factor and returns NaN denominators and no peaks, and in the two-target trials at a loading of 0.0001 the hit rate falls to 490 of 500, because the factor of a nearly singular covariance leaves the binary16 range (verification document, Precision study, the trials from `dv/model/precision.py --lam`, not from a make target).
 - Six terms of the Latency bound (calibration, forward-backward, column, special-function, spectrum and write cycles) and the lane drains after the last covariance and substitution issue are read from the design's package by the benches, because the specification names those terms without a figure (the benches check only that each drain is at least the six lane stages), and the unit benches `tb_ctl` and `tb_snap` take the queue depth and the reads outstanding from the package, because only the top-level benches hold the required figures.
-- The corrector race tests `iqc_top_race` and `top_rule_reject_pair` take the cycle of the solve from `irq_o`, because the specification bounds the solve to 8,192 cycles without fixing its cycle ahead, and these benches do not read `IQC_STATUS` in every cycle to find it, so they do not hold a cycle-exact expectation of their own. A design in which `irq_o` and the register it reports were late by the same cycle would pass them. `top_rule_solver_busy` and `top_rule_solved_clear` take that cycle from their `IQC_STATUS` reads instead, as the interface document defines it (Interrupts), and check `irq_o` and the other registers against it, so such a design would fail them, and `top_registers` times the swap, the sequence error and the discard from their sample on the ADC ports.
+- The corrector race tests `iqc_top_race` and `top_rule_reject_pair` take the cycle of the solve from `irq_o`, because the specification bounds the solve to 8,192 cycles without fixing its cycle ahead, and these benches do not read `IQC_STATUS` in every cycle to find it, so they do not hold a cycle-exact expectation of their own. `iqc_top_race` checks that cycle against the first `IQC_WINDOWS` read that shows the second window, so a design in which `irq_o`, the register it reports and `IQC_WINDOWS` were all late by the same cycle would pass it. `top_rule_reject_pair` reads only the reject registers around the solve, so a design in which `irq_o` and the register it reports were late by the same cycle would pass it. `top_rule_solver_busy` and `top_rule_solved_clear` take that cycle from their `IQC_STATUS` reads instead, as the interface document defines it (Interrupts), and check `irq_o` and the other registers against it, so such a design would fail them, and `top_registers` times the swap, the sequence error and the discard from their sample on the ADC ports.
 - Some top-level checks are thinner than their rule: `top_sfu_share` aims its requests at the first of its two solves only, because the start of the second follows from the stream, and the second overlaps 3 Cholesky issues and no spectrum issue; `top_ring_counters` takes only a 2^15-record ring across the 2^16 record count; `top_ring_rd_race` holds a record for 2,000 cycles, not without end; `top_queue_race` does not compare `PUSH_ERR` bit 1 after a push with no address staged, because the interface does not say whether the kept `REQ_ADDR` counts as misaligned then; the cut of equal denominators at the fourth peak is not checked at the top level, because the proof-size top has 8 angles and no production-size program makes that case; and the counters of the corrector are not taken past 2^32 in any test.
 - The peak rule of the specification (Spectrum and peaks) also makes the first angle of a plateau on a falling slope a peak, while its summary sentence names flat minima only. The model and the design follow the rule, and `top_rule_peak_ties` checks it.
 - The directed tie cases of `top_rule_peak_ties` are written in `dv/tb/gen_top_vectors.py` (`TIE_CASES`) and not in `dv/tests/cases/`.
