@@ -1443,7 +1443,19 @@ proof, less the RAM port-rule modules, which add assertions only.
 every cover within the task's depth, and fails a cover task without a depth
 or one that reached no cover. Tasks whose covers lie hundreds of cycles deep
 unroll the first steps without checking them (sby's ``skip``), so they show
-that the covers can be reached, not their earliest step.
+that the covers can be reached, not their earliest step. In
+``chol_timing_cover`` and ``spec_timing_deep_cover`` the skip ends at the
+earliest step of the deepest cover, which the other covers of the task can
+also reach by starting later, so the solver proves no step unreachable
+before it; in ``top_order_deep_cover`` it ends at the earliest last
+denominator. The three write the trace of a reached cover by simulating its witness
+(sby's ``vcd_sim``), and ``chol_timing_cover`` maps the memories of
+``hk_chol`` to registers (``memory_map``) before the model is written. In
+one comparison at the earlier skip of step 325, run beside two layouts, the
+mapping and the trace simulation together took the task from 16.6 to 6.6
+minutes. The same mapping made the first unreachable step of
+``top_order_deep_cover`` take 10 minutes, where an earlier run beside two
+layouts took 1.4, so that task keeps its arrays.
 
 .. list-table::
    :header-rows: 1
@@ -1476,7 +1488,7 @@ that the covers can be reached, not their earliest step.
    * - ``spec_timing_cover`` and ``spec_timing_deep_cover``
      - a record with four peaks, the next burst at the closest spacing, a
        second record
-     - 40, and 370 from step 330
+     - 40, and 370 from step 363
    * - ``cov_order_cover``
      - a Cholesky result in flight, the watched element stored, the next
        request
@@ -1488,14 +1500,14 @@ that the covers can be reached, not their earliest step.
    * - ``chol_timing_cover``
      - the hand-over and first lane operation, the release and a start in
        its cycle, the last denominator, also beside the next covariance
-     - 345 from step 325
+     - 345 from step 338
    * - ``top_order_cover`` and ``top_order_deep_cover``
      - under the Latency bound's conditions, a push, a read address, a
        row's last beat, two requests outstanding, covariance and Cholesky
        starts, two rows in flight and the last denominator. The record
        ready and WLAST covers of the deep task are not reached within the
        900 s limit, and the task is marked known.
-     - 140, and 420 from step 360
+     - 140, and 420 from step 364
 
 A task with a line ``# known: REASON`` counts as known only when the solver
 ran without a tool error and stopped at the time limit, or returned FAIL for

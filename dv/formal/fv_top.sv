@@ -760,9 +760,9 @@ module fv_top
   // the conditions of the bounds still holding, and let two requests be in
   // the block at once. Each milestone is the hand-over into the next unit.
   // A whole record is about 400 cycles deep, so the milestones from the
-  // second row on run as a task of their own, which checks only the last 60
-  // steps. Below 200 steps, a second row in flight makes every step's check
-  // too slow for one task.
+  // second row on run as a task of their own, which checks only the steps
+  // from the first possible last denominator on. Below 200 steps, a second
+  // row in flight makes every step's check too slow for one task.
 `ifdef FV_DEEP_COVER
   CoverTwoRowsInFlight :
   cover property (@(posedge clk_i) live && conditions && u_check.pending == HK_TAG_W'(2));

@@ -1,9 +1,13 @@
 [options]
 mode cover
 depth 370
-# Every cover here can be reached at step 330 or later, so the steps before
-# it are only unrolled and not checked, which keeps the run to minutes.
-skip 330
+# Every cover here can be reached at step 363 or later (the second record
+# comes first at step 363, and the next burst can come later when the first
+# burst is later), so the steps before it are only unrolled and not checked.
+# Each reached cover's trace is written by simulation of its witness, which
+# is far quicker than reading every signal from the solver.
+skip 363
+vcd_sim on
 
 [engines]
 smtbmc yices

@@ -3,9 +3,13 @@ mode cover
 depth 420
 # known: the record covers are not reached within the time-out
 # reaches: CoverTwoRowsInFlight CoverLastDenominator
-# Every cover here can be reached at step 360 or later, so the steps before
-# it are only unrolled and not checked, which keeps the run to minutes.
-skip 360
+# Every cover here can be reached at step 364 or later (the last denominator
+# comes first at step 364, and two rows can be in flight later when the
+# first push is later), so the steps before it are only unrolled and not
+# checked. Each reached cover's trace is written by simulation of its
+# witness, which is far quicker than reading every signal from the solver.
+skip 364
+vcd_sim on
 
 [engines]
 smtbmc yices
