@@ -146,7 +146,7 @@ Layout, gives the flow and the reason for each size.
 | `hk_spec` | production | 30,091 | 359.1 ps | 51.4 ps | 884.8 ps | 8.8 ps | 1,149.8 ps, 13.0 ps | 0 | 9881f2b | yes |
 | `hk_snap` | production | 51,121 | 22.2 ps | 69.4 ps | 240.4 ps | 8.1 ps | 866.0 ps, 21.4 ps | 0 | 9881f2b | yes |
 | `hk_iqc` | 2 of 16 channels | 21,097 | 19.4 ps | 70.2 ps | 215.0 ps | 12.5 ps | 1,075.4 ps, 14.3 ps | 0 | 9881f2b | yes |
-| `hk_cfma` | 1 of 8 lanes | 30,065 | 284.9 ps | 64.6 ps | 919.7 ps | 7.3 ps | 1,297.9 ps, 14.5 ps | 0 | 37f5cb9 | no, configuration changed at 9881f2b |
+| `hk_cfma` | 1 of 8 lanes | 30,065 | 283.0 ps | 84.5 ps | 920.0 ps | 13.2 ps | 1,275.9 ps, 24.6 ps | 0 | 9881f2b | yes |
 | `hk_cov` | 8-element subarray | 36,135 | 38.4 ps | 38.8 ps | 217.8 ps | 4.4 ps | 793.9 ps, 15.1 ps | 0 | 1b2eb51 | no, configuration changed at 9881f2b |
 | `hk_chol_factor` | 8-element subarray | 34,378 | 74.9 ps | 67.0 ps | 805.5 ps | 9.3 ps | 849.1 ps, 17.3 ps | 0 | 9881f2b | yes |
 | `hk_chol_subst` | 4 of 8 chain slices, 64 angles | 33,224 | 723.5 ps | 57.8 ps | 1,114.3 ps | 4.5 ps | 915.5 ps, 15.2 ps | 0 | 9881f2b | yes |
@@ -160,13 +160,13 @@ and memory are of our 8-core, 23 GB build machine.
 - `make pnr` is not met, because `hk_cov` and `hk_cfma` have no complete layout at the present flow configuration (9881f2b). That configuration repeats the hold repair after global routing at 20 ps for every unit and places `hk_snap` at a density of 0.45 with cell padding (implementation document, Placement density and Hold repair and clock tree), so every row before it is no longer present. The layouts of `hk_cov` and `hk_cfma` at 9881f2b were stopped in detailed routing before they finished, after each had been paused for lack of memory beside another layout and a run of the tests, so their rows above are of the earlier configuration, in which each met every check.
 - Three rows of the mutant table (9, 11, 14) change a line whose text stands more than once in its file, so an edit above the line moves the fault to another place unless the row's line number is followed, because the table keeps only the line number and the text of each row.
 - Mutant row 8 is caught by the assertion `SteerReadIsStep` and not by a change of the outputs of `hk_chol_subst`, because the step decode that it changes (`first`) is read by that assertion alone, while the steering read enable is a flop loaded from the decode of the next step (`first_d`).
-- Corrected output after a coefficient swap is shown at gate level on two channels (`two_stream`) and not on 16, because the 16-channel stream `proof_stream` needs about 12 hours in Icarus beside two layouts (`make gates`, 27 minutes for its first 10,000 of 275,133 cycles), an estimated 8 to 9 hours alone, and no run has finished.
+- Corrected output after a coefficient swap is shown at gate level on two channels (`two_stream`) and not on 16, because the 16-channel stream `proof_stream` needs about 12 hours in Icarus beside two layouts (`make gates`, 27 minutes for its first 10,000 of 275,133 cycles), it has not been timed alone, and no run has finished.
 - Paths between units are timed only before placement by `make synth`, because the units are laid out alone.
 - `hk_chol_subst` is simulated at its layout size alone (`chol_subst`), because `hk_chol_factor` does not build with four lanes at a 16-element subarray.
 - The `default` arms of the state decoders of `hk_cov`, `hk_sfu_round` and `hk_sfu_solver` count as covered only from Verilator's evaluation of the power-up state at time zero, because no state reaches them after reset (verification document, What is counted).
 - Functions with an `if` arm that ends in `return` are measured by coverage in part only, because Verilator 5.052 does not count such an arm and often puts no counter on the rest of the function. They are the conversions `hk_f32_to_f16` and `hk_f16_to_f32` of `hk_pkg`, `saturate` of `hk_iqc`, `split_remainder` and `remainder_value` of `hk_chol_factor` and `jam_shift` of `hk_sfu_solver`, whose ten such arms are `uncounted` exclusions in `dv/coverage/exclusions.tsv`.
 - The solver's check of a nonfinite `rsqrt(D)` is excluded from coverage as forced, because 16-bit samples cannot reach it once D has passed its finite and positive check.
-- The whole-top cover task `top_order_deep_cover` does not reach a record being written, because at its depth of 420 cycles each step of the SMT solver takes more than a minute and the task stops at the 900 s limit of `make formal` (marked known in its file). The task must still reach the two-rows and last-denominator covers, which its file names and `make formal` checks in the log, so the harness is shown to allow every step up to the last denominator of a request and not its record.
+- The whole-top cover task `top_order_deep_cover` does not reach a record being written, because at its depth of 420 cycles each step of the SMT solver takes more than a minute and the task stops at the 900 s limit of `make formal` (marked known in its file). The task must still reach the two-rows and last-denominator covers, which its file names and `make formal` checks in the log, so the harness is shown to allow every step up to the last denominator of a request and not its record. In one trial run of the task's file with the skip moved to step 394, beside two layouts and other proofs under a 25-minute limit, the solver reached `CoverRecordReady` at step 394 after 18 minutes and not `CoverRecordWritten`; that run is not part of `make formal`.
 - A reset in mid-operation is checked by the testbenches alone, because every proof applies reset in the first cycle only, `chol_production` at production size and the others at the proof size (verification document, Not proved).
 - `ReadNotWritten` of the RAMs of `hk_chol` (factor store and Z files) is proved at the proof and production sizes and not at the layout sizes of its parts (`hk_chol_factor` with an 8-element subarray, `hk_chol_subst` with four lanes and 64 angles), and that of the corrector's sum store at 16 channels and not at the two of the `hk_iqc` layout, because no proof is built with the layout defines. At those sizes the wrapper's own assertion checks it in simulation (`chol_sub8`, `chol_subst`, `iqc_two`).
 - The whole-top proof `top_order` runs at the proof size only, with the corrector (`hk_iqc`, `hk_sfu_solver`) and the arithmetic cut, so it proves the order, count and time of records and not their values or the corrector, because it is a proof of control, which no cut value reaches (verification document, Whole-top proof). Record values are checked against the model in simulation, and the corrector's swap rule by its own proof `iqc_swap`.
