@@ -309,13 +309,17 @@ The check ends with ``LAYOUT MET for every design`` or ``LAYOUT FAILED``,
 and ``make pnr`` then runs ``make gates``.
 
 At 9881f2b the layouts that finished took 46 to 74 minutes of wall time
-two to four at a time with simulations alongside, and ``hk_chol_factor``
-151 minutes beside another layout and a run of the CI command, on 2 to 6
+two to four at a time with simulations alongside, ``hk_cfma`` 84 minutes
+beside another layout and proofs, ``hk_chol_factor``
+151 minutes beside another layout and a run of the CI command, and
+``hk_cov`` 183 minutes beside another layout, proofs and a run of the CI
+command, its detailed routing taking about 33 minutes for each of its
+first four iterations, on 2 to 6
 cores each (``NUM_CORES``, 4 by default) of our 8-core, 23 GB build
 machine. Detailed routing sets the peak memory, 6.7 GB for ``hk_iqc``,
-8.5 GB for ``hk_ctl``, 9.2 GB for ``hk_chol``, 11.8 GB for
+8.5 GB for ``hk_ctl``, 9.1 GB for ``hk_cfma``, 9.2 GB for ``hk_chol``, 11.8 GB for
 ``hk_chol_factor``, 12.3 GB for ``hk_sfu``, 12.4 GB for ``hk_chol_subst``,
-12.9 GB for ``hk_spec`` and 18.0 GB for ``hk_snap``, so ``hk_snap`` must
+12.9 GB for ``hk_spec``, 13.6 GB for ``hk_cov`` and 18.0 GB for ``hk_snap``, so ``hk_snap`` must
 run alone and two of the larger units together can exceed the machine's
 memory.
 

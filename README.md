@@ -119,7 +119,7 @@ targets.
 | setup slack at 2,500 ps, slow corner, full design at production size | 0 ps or more | 363.5 ps after pre-placement buffering, 588.7 ps before it, 0 of 74,303 endpoints failing, 648,157 cells | a1c3c85 | `make synth` |
 | netlists in Icarus from unknown state, records, stream beats and registers against the model | all | `two_stream`, `proof_requests`, `ctl_unit`, `production`, `spec_macros` and `regfile_macros` pass with no error (two-channel corrector stream through its first swap and 64 frames, 41,123 checks; `production` on the `make synth` netlist, a reset and a register read, 4 checks). `rtl_stream`, the 16-channel stream on the RTL in Verilator from five initial states, passes at d4eb729. `proof_stream` (16 channels) not run to the end (see Known issues) | a1c3c85, `ctl_unit` e1db7b6, `rtl_stream` d4eb729 | `make gates` |
 | control outputs known from the first clock edge in reset, at gate level | known | known on every edge of the six runs above | a1c3c85, `ctl_unit` e1db7b6 | `make gates` |
-| layouts routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | every design | not met: 8 of 10 designs laid out at the present flow configuration, all 8 met (`hk_spec` BC hold 8.8 ps, `hk_chol_subst` 4.5 ps, `hk_snap` routed with 0 violations); `hk_cov` and `hk_cfma` not yet laid out at it, see Layout per unit | 9881f2b | `make pnr` |
+| layouts routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | every design | met: all 10 designs laid out at the present flow configuration with no negative slack at either corner and no router violation, the least margin BC hold 4.5 ps (`hk_chol_subst`), see Layout per unit | 9881f2b | `make pnr` |
 | time of `make lint elab test`, clean clone, 8 cores | 10 minutes | `make test` with the vectors 12.9 minutes (776 s) for the 42 tests of the list at 36e7d7c, with one unit layout on 3 of the cores alongside, lint and elaboration not timed alone. The list holds 62 tests, and `make test` alone has not been timed on them | 36e7d7c | `make test` |
 | time of the whole CI command, clean clone, 8 cores | 30 minutes | not met: 34.1 minutes (2,043 s) on the CI machine at d9ed2c6 (62 tests, its core count not given); 22.9 minutes (1,373 s) with `CORES=8`, alone, at a1c3c85 (50 tests) | d9ed2c6, a1c3c85 | `.ci/run` (`make lint elab test coverage formal mutants`) |
 
@@ -133,10 +133,7 @@ none and stays at production size, and `hk_chol` is laid out as its factor
 part, its substitution part and the whole unit at the proof size. Each row
 is read by `syn/pnr_check.py` from one complete run of `syn/run_pnr.sh`,
 the layout step of `make pnr`, with the Makefile's defines at the commit given, and "present" says whether the
-design's files are unchanged since then. A row that is not present is of the
-flow configuration before 9881f2b, which repaired hold only before routing
-and placed `hk_snap` at the density of the other units, and stays as the
-last complete layout of that design. The implementation document, under
+design's files are unchanged since then. The implementation document, under
 Layout, gives the flow and the reason for each size.
 
 | Design | Layout size | Cells | WC setup | WC hold | BC setup | BC hold | Recovery, removal (worst corner) | Router DRC | Commit | Present |
@@ -147,7 +144,7 @@ Layout, gives the flow and the reason for each size.
 | `hk_snap` | production | 51,121 | 22.2 ps | 69.4 ps | 240.4 ps | 8.1 ps | 866.0 ps, 21.4 ps | 0 | 9881f2b | yes |
 | `hk_iqc` | 2 of 16 channels | 21,097 | 19.4 ps | 70.2 ps | 215.0 ps | 12.5 ps | 1,075.4 ps, 14.3 ps | 0 | 9881f2b | yes |
 | `hk_cfma` | 1 of 8 lanes | 30,065 | 283.0 ps | 84.5 ps | 920.0 ps | 13.2 ps | 1,275.9 ps, 24.6 ps | 0 | 9881f2b | yes |
-| `hk_cov` | 8-element subarray | 36,135 | 38.4 ps | 38.8 ps | 217.8 ps | 4.4 ps | 793.9 ps, 15.1 ps | 0 | 1b2eb51 | no, configuration changed at 9881f2b |
+| `hk_cov` | 8-element subarray | 36,135 | 36.3 ps | 55.7 ps | 217.8 ps | 11.8 ps | 789.8 ps, 19.3 ps | 0 | 9881f2b | yes |
 | `hk_chol_factor` | 8-element subarray | 34,378 | 74.9 ps | 67.0 ps | 805.5 ps | 9.3 ps | 849.1 ps, 17.3 ps | 0 | 9881f2b | yes |
 | `hk_chol_subst` | 4 of 8 chain slices, 64 angles | 33,224 | 723.5 ps | 57.8 ps | 1,114.3 ps | 4.5 ps | 915.5 ps, 15.2 ps | 0 | 9881f2b | yes |
 | `hk_chol` | proof size | 26,431 | 291.5 ps | 58.3 ps | 919.6 ps | 10.8 ps | 873.3 ps, 27.1 ps | 0 | 9881f2b | yes |
@@ -157,7 +154,6 @@ Layout, gives the flow and the reason for each size.
 Each line is a check that is not met or not built, with its reason. Times
 and memory are of our 8-core, 23 GB build machine.
 
-- `make pnr` is not met, because `hk_cov` and `hk_cfma` have no complete layout at the present flow configuration (9881f2b). That configuration repeats the hold repair after global routing at 20 ps for every unit and places `hk_snap` at a density of 0.45 with cell padding (implementation document, Placement density and Hold repair and clock tree), so every row before it is no longer present. The layouts of `hk_cov` and `hk_cfma` at 9881f2b were stopped in detailed routing before they finished, after each had been paused for lack of memory beside another layout and a run of the tests, so their rows above are of the earlier configuration, in which each met every check.
 - Three rows of the mutant table (9, 11, 14) change a line whose text stands more than once in its file, so an edit above the line moves the fault to another place unless the row's line number is followed, because the table keeps only the line number and the text of each row.
 - Mutant row 8 is caught by the assertion `SteerReadIsStep` and not by a change of the outputs of `hk_chol_subst`, because the step decode that it changes (`first`) is read by that assertion alone, while the steering read enable is a flop loaded from the decode of the next step (`first_d`).
 - Corrected output after a coefficient swap is shown at gate level on two channels (`two_stream`) and not on 16, because the 16-channel stream `proof_stream` needs about 12 hours in Icarus beside two layouts (`make gates`, 27 minutes for its first 10,000 of 275,133 cycles), it has not been timed alone, and no run has finished.
@@ -178,7 +174,7 @@ and memory are of our 8-core, 23 GB build machine.
 - The peak rule of the specification (Spectrum and peaks) also makes the first angle of a plateau on a falling slope a peak, while its summary sentence names flat minima only. The model and the design follow the rule, and `top_rule_peak_ties` checks it.
 - The directed tie cases of `top_rule_peak_ties` are written in `dv/tb/gen_top_vectors.py` (`TIE_CASES`) and not in `dv/tests/cases/`.
 - A write response later than 64 cycles after WLAST breaks the specification's Latency bound, because the result writer has one record in flight.
-- The whole CI command takes longer than its half-hour aim (34.1 minutes at d9ed2c6 on the CI machine), because `make formal`, whose cover task `top_order_deep_cover` runs to its 900 s limit, starts only after `make test`, whose longest path (the production-size build and `iqc_top_w18`) takes about 13 minutes. Running the proofs beside the tests would save an estimated 14 minutes (not measured), but would run up to twice `CORES` processes at once and could push the longer proofs (`chol_timing_cover`, 480 s alone) past their 900 s limit on a loaded machine, so the targets still run one after another. A run of the CI command beside two layouts on our build machine (at 5697f3e, `CORES=4`) passed lint, elaboration, the 62 tests and coverage, and failed `make formal`, because `chol_timing_cover` and `spec_timing_deep_cover` stopped at the 900 s limit and `top_order_deep_cover` did not reach `CoverLastDenominator` in it, and it stopped before `make mutants`, so the proofs need a machine without other load.
+- The whole CI command takes longer than its half-hour aim (34.1 minutes at d9ed2c6 on the CI machine), because `make formal`, whose cover task `top_order_deep_cover` runs to its 900 s limit, starts only after `make test`, whose longest path (the production-size build and `iqc_top_w18`) takes about 13 minutes. Running the proofs beside the tests would save an estimated 14 minutes (not measured), but would run up to twice `CORES` processes at once, so the targets still run one after another. A run on the CI machine at fd3fa0e took 45.7 minutes (2,742 s) and failed `make formal`, because `chol_timing_cover` and `spec_timing_deep_cover` stopped at the 900 s limit. Both now start checking at the earliest step of their deepest cover and write traces by simulation (verification document, Cover tasks), and in a full run of the CI command at 7862b74 on our build machine with `CORES=6`, beside a layout, they took 11.5 minutes (690 s) and 1.9 minutes (114 s), `make formal` passed, and the whole command passed in 66.5 minutes; they have not been timed on the CI machine since.
 - `make lint elab test` takes longer than its ten-minute aim, because `iqc_top_w18` alone runs for about ten minutes and its 2^18-frame window cannot be split, and `top_ring_counters` runs for about nine minutes, since no register presets the record count and all 65,552 requests of its 2^16 crossing run at the proof size.
 - Fewer comments of `rtl/` than the three quarters that the house style asks for are bare labels, because the rest explain hazards, schedules and timing choices.
 - The leading-zero count is written in nine places (`hk_cfma_lzc`, loops in `hk_cov_fadd`, `hk_cov_fmul`, `hk_cov_fb`, `hk_chol_factor`, `hk_spec` and the binary16 conversion of `hk_pkg`, a tree in `hk_snap_cal`, a function in `hk_sfu_recip`) and binary16 class tests are repeated outside `hk_pkg`, because sharing them changes units whose layout runs are of the present RTL.
