@@ -174,7 +174,7 @@ and memory are of our 8-core, 23 GB build machine.
 - The peak rule of the specification (Spectrum and peaks) also makes the first angle of a plateau on a falling slope a peak, while its summary sentence names flat minima only. The model and the design follow the rule, and `top_rule_peak_ties` checks it.
 - The directed tie cases of `top_rule_peak_ties` are written in `dv/tb/gen_top_vectors.py` (`TIE_CASES`) and not in `dv/tests/cases/`.
 - A write response later than 64 cycles after WLAST breaks the specification's Latency bound, because the result writer has one record in flight.
-- The whole CI command takes longer than its half-hour aim (34.1 minutes at d9ed2c6 on the CI machine), because `make formal`, whose cover task `top_order_deep_cover` runs to its 900 s limit, starts only after `make test`, whose longest path (the production-size build and `iqc_top_w18`) takes about 13 minutes. Running the proofs beside the tests would save an estimated 14 minutes (not measured), but would run up to twice `CORES` processes at once, so the targets still run one after another. A run on the CI machine at fd3fa0e took 45.7 minutes (2,742 s) and failed `make formal`, because `chol_timing_cover` and `spec_timing_deep_cover` stopped at the 900 s limit. Both now start checking at the earliest step of their deepest cover and write traces by simulation (verification document, Cover tasks), and in a full run of the CI command at 7862b74 on our build machine with `CORES=6`, beside a layout, they took 11.5 minutes (690 s) and 1.9 minutes (114 s), `make formal` passed, and the whole command passed in 66.5 minutes; they have not been timed on the CI machine since.
+- The whole CI command takes longer than its half-hour aim (34.1 minutes at d9ed2c6 on the CI machine), because `make formal`, whose cover task `top_order_deep_cover` runs to its 900 s limit, starts only after `make test`, whose longest path (the production-size build and `iqc_top_w18`) takes about 13 minutes. Running the proofs beside the tests would save an estimated 14 minutes (not measured), but would run up to twice `CORES` processes at once, so the targets still run one after another. A run on the CI machine at fd3fa0e took 45.7 minutes (2,742 s) and failed `make formal`, because `chol_timing_cover` and `spec_timing_deep_cover` stopped at the 900 s limit. Both now start checking at the earliest step of their deepest cover and write traces by simulation (verification document, Cover tasks), and in a full run of the CI command at 7862b74 on our build machine with `CORES=6`, beside a layout, they took 268 s and 36 s, `make formal` passed, and the whole command passed in 66.5 minutes; they have not been timed on the CI machine since.
 - `make lint elab test` takes longer than its ten-minute aim, because `iqc_top_w18` alone runs for about ten minutes and its 2^18-frame window cannot be split, and `top_ring_counters` runs for about nine minutes, since no register presets the record count and all 65,552 requests of its 2^16 crossing run at the proof size.
 - Fewer comments of `rtl/` than the three quarters that the house style asks for are bare labels, because the rest explain hazards, schedules and timing choices.
 - The leading-zero count is written in nine places (`hk_cfma_lzc`, loops in `hk_cov_fadd`, `hk_cov_fmul`, `hk_cov_fb`, `hk_chol_factor`, `hk_spec` and the binary16 conversion of `hk_pkg`, a tree in `hk_snap_cal`, a function in `hk_sfu_recip`) and binary16 class tests are repeated outside `hk_pkg`, because sharing them changes units whose layout runs are of the present RTL.
